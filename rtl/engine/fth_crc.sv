@@ -46,6 +46,8 @@ module fth_crc
 
   localparam int unsigned COUNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam int unsigned UNMASKED = DCI_CRC_LEN - DCI_MASK_LEN;
+  localparam int unsigned INDEX_W = $clog2(DCI_CRC_LEN);
+  localparam logic [DCI_CRC_LEN-1:0] MASKED_BITS = {DCI_CRC_LEN{1'b1}} << UNMASKED;
 
   typedef logic [LIST_SIZE-1:0][DCI_CRC_LEN-1:0] syndrome_list_t;
   typedef logic [LIST_SIZE-1:0][MAX_RNTIS-1:0] mask_list_t;
@@ -128,7 +130,7 @@ module fth_crc
       value = head_value[i_node_frame][k];
       take_pay[k] = in_leaf & ~check;
       take_check[k] = in_leaf & check;
-      take_column[k] = check ? (DCI_CRC_LEN'(1) << value[4:0]) : value;
+      take_column[k] = check ? (DCI_CRC_LEN'(1) << value[INDEX_W-1:0]) : value;
       take_error[k] = in_leaf & head_error[i_node_frame][k];
     end
   end
@@ -155,18 +157,22 @@ module fth_crc
   logic                                               upd_write;
   logic           [DCI_CRC_LEN-1:0]                   checked;
   logic           [  MAX_RNTIS-1:0][DCI_MASK_LEN-1:0] rnti_reversed;
+  logic           [  MAX_RNTIS-1:0][ DCI_CRC_LEN-1:0] rnti_aligned;
   syndrome_list_t                                     syndrome_nxt;
   logic           [  LIST_SIZE-1:0]                   flag_nxt;
   mask_list_t                                         mask_nxt;
 
   assign upd_write = upd_valid_r & ~init_hit[upd_frame_r];
 
-  // Masked parity bit m is compared with RNTI bit 15 - (m - 8).
+  // Masked parity bit m is compared with RNTI bit DCI_MASK_LEN - 1 - (m - UNMASKED).
+  // The masks are kept at full CRC width, because UNMASKED is zero at the
+  // proof size and a split into two slices would leave an empty one.
   always_comb begin
     for (int r = 0; r < MAX_RNTIS; r++) begin
       for (int j = 0; j < DCI_MASK_LEN; j++) begin
         rnti_reversed[r][j] = rnti_r[upd_frame_r][r][DCI_MASK_LEN-1-j];
       end
+      rnti_aligned[r] = DCI_CRC_LEN'(rnti_reversed[r]) << UNMASKED;
     end
   end
 
@@ -182,7 +188,7 @@ module fth_crc
       logic [PATH_W-1:0] anc;
       logic [DCI_CRC_LEN-1:0] syndrome;
       logic [DCI_CRC_LEN-1:0] decided;
-      logic [UNMASKED-1:0] mismatch;
+      logic [DCI_CRC_LEN-1:0] mismatch;
       logic [MAX_RNTIS-1:0] mask;
       anc = upd_anc_r[l];
       syndrome = syndrome_r[upd_frame_r][anc];
@@ -191,19 +197,17 @@ module fth_crc
         if (upd_pay_r[k] && upd_bits_r[l][k]) syndrome = syndrome ^ upd_column_r[k];
         if (upd_check_r[k] && upd_bits_r[l][k]) decided = decided | upd_column_r[k];
       end
-      mismatch = checked[UNMASKED-1:0] & (decided[UNMASKED-1:0] ^ syndrome[UNMASKED-1:0]);
+      mismatch = checked & ~MASKED_BITS & (decided ^ syndrome);
       mask = mask_r[upd_frame_r][anc];
       for (int r = 0; r < MAX_RNTIS; r++) begin
-        if ((checked[DCI_CRC_LEN-1:UNMASKED] &
-             (decided[DCI_CRC_LEN-1:UNMASKED] ^ syndrome[DCI_CRC_LEN-1:UNMASKED] ^
-              rnti_reversed[r])) != '0) begin
+        if ((checked & MASKED_BITS & (decided ^ syndrome ^ rnti_aligned[r])) != '0) begin
           mask[r] = 1'b0;
         end
       end
       syndrome_nxt[l] = syndrome;
       mask_nxt[l] = mask;
       flag_nxt[l] = flag_r[upd_frame_r][anc] | (|mismatch) |
-          ((|checked[DCI_CRC_LEN-1:UNMASKED]) & (mask == '0));
+          ((|(checked & MASKED_BITS)) & (mask == '0));
     end
   end
 

@@ -92,7 +92,7 @@ module fth_crc_buf
     for (int i = 0; i < LANES; i++) begin
       if (i_push_valid[i]) begin
         if (slot < COUNT_W'(DEPTH)) begin
-          entry_nxt[slot] = encode(i_push_entry[i].op, i_push_entry[i].value);
+          entry_nxt[slot] = encode(i_push_entry[i].op, i_push_entry[i].value[DCI_CRC_LEN-1:0]);
         end
         slot = slot + COUNT_W'(1);
       end
@@ -102,7 +102,7 @@ module fth_crc_buf
     if (i_clear) begin
       for (int i = 0; i < LANES; i++) begin
         if (i_push_valid[i]) begin
-          entry_nxt[front] = encode(i_push_entry[i].op, i_push_entry[i].value);
+          entry_nxt[front] = encode(i_push_entry[i].op, i_push_entry[i].value[DCI_CRC_LEN-1:0]);
           front = front + COUNT_W'(1);
         end
       end

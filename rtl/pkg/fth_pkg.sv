@@ -1,15 +1,34 @@
 // Shared limits, formats and unit interfaces of the Fathom-SCL codec.
 package fth_pkg;
 
+`ifdef FTH_PROOF_SIZE
+  // PROOF SIZE
+  // The formal build decodes codes of N = 16 at list size 4. A 24-bit CRC
+  // does not fit in 16 bits, so this size uses CRC6 with a 6-bit RNTI mask.
+  localparam int unsigned LIST_SIZE = 4;
+  localparam int unsigned PATH_W = 2;
+  localparam int unsigned DEC_LOG_N_MAX = 4;
+  localparam int unsigned DEC_N_MAX = 16;
+  localparam int unsigned DCI_A_MIN = 1;
+  localparam int unsigned DCI_A_MAX = 10;
+  localparam int unsigned DCI_CRC_LEN = 6;
+  localparam int unsigned DCI_K_MAX = 16;
+  localparam int unsigned DCI_MASK_LEN = 6;
+`endif
+
   // LIST DECODER LIMITS
+`ifndef FTH_PROOF_SIZE
   localparam int unsigned LIST_SIZE = 8;
   localparam int unsigned PATH_W = 3;
+`endif
   localparam int unsigned NUM_ENGINES = 4;
   localparam int unsigned ENGINE_W = 2;
   localparam int unsigned NUM_FRAMES = 2;
   localparam int unsigned FRAME_W = 1;
+`ifndef FTH_PROOF_SIZE
   localparam int unsigned DEC_LOG_N_MAX = 9;
   localparam int unsigned DEC_N_MAX = 512;
+`endif
   localparam int unsigned LOG_N_W = 4;
   localparam int unsigned REP_MAX = 32;
   localparam int unsigned R1_MAX = 32;
@@ -17,11 +36,13 @@ package fth_pkg;
   localparam int unsigned NODE_MAX = 32;
 
   // DCI LIMITS
+`ifndef FTH_PROOF_SIZE
   localparam int unsigned DCI_A_MIN = 12;
   localparam int unsigned DCI_A_MAX = 140;
   localparam int unsigned DCI_CRC_LEN = 24;
   localparam int unsigned DCI_K_MAX = 164;
   localparam int unsigned DCI_MASK_LEN = 16;
+`endif
   localparam int unsigned A_W = 8;
   localparam int unsigned K_W = 8;
   localparam int unsigned E_W = 11;

@@ -8,6 +8,9 @@ module tb_crc;
   localparam int CYCLE_LIMIT = 400000;
   localparam int ENTRY_DEPTH = NODE_MAX + LANES;
   localparam int ENTRY_BITS = DCI_CRC_LEN + 2;  // value, check flag and parity
+  localparam int UNMASKED = DCI_CRC_LEN - DCI_MASK_LEN;
+  localparam int SYNDROME_MAX = (1 << DCI_CRC_LEN) - 1;
+  localparam int LIVE_ALL = (1 << L) - 1;
 
   // STIMULUS ITEMS
   class leaf_c;
@@ -24,13 +27,17 @@ module tb_crc;
   class program_c;
     int    syndrome;
     int    rnti_en;
-    int    rnti                                                         [MAX_RNTIS];
-    leaf_c leaves                                                       [        $];
+    int    rnti                                                               [MAX_RNTIS];
+    leaf_c leaves                                                             [        $];
     int    wrong_percent;  // chance that a check bit is decided wrong
     int    finals;
     bit    tie_finals;
     int    abort_at;  // restart the frame right after this many updates
     bit    flipped;
+    bit    fixed_final;  // code cases: metrics, live mask and threshold below
+    int    final_pm                                                           [        L];
+    int    final_live;
+    int    final_threshold;
   endclass
 
   class node_result_c;
@@ -40,6 +47,7 @@ module tb_crc;
     bit all_failed;
     bit error;
     bit unchecked;  // flags follow a corrupted entry and are not compared
+    bit stop_point;  // a code leaf before the last one
     int accept_cycle;
   endclass
 
@@ -102,12 +110,12 @@ module tb_crc;
           if (!leaf.check[k]) continue;
           m = leaf.value[k];
           p = leaf.bits[l][k];
-          if (m < 8) begin
+          if (m < UNMASKED) begin
             if (p != s[m]) f = 1'b1;
           end else begin
             masked_seen = 1'b1;
             for (int r = 0; r < MAX_RNTIS; r++) begin
-              if (msk[r] && ((s[m] ^ rnti[r][15-(m-8)]) != p)) msk[r] = 1'b0;
+              if (msk[r] && ((s[m] ^ rnti[r][DCI_MASK_LEN-1-(m-UNMASKED)]) != p)) msk[r] = 1'b0;
             end
           end
         end
@@ -276,6 +284,8 @@ module tb_crc;
   int            free_flips;
   int            errors_seen;
   int            mem_error_seen;
+  int            early_stop_seen;
+  int            code_cases;
 
   task automatic fail(input string what);
     failed++;
@@ -309,7 +319,7 @@ module tb_crc;
         bit right;
         if (!leaf.check[k]) continue;
         m = leaf.value[k];
-        right = (m < 8) ? s[m] : s[m] ^ model[f].rnti[target][15-(m-8)];
+        right = (m < UNMASKED) ? s[m] : s[m] ^ model[f].rnti[target][DCI_MASK_LEN-1-(m-UNMASKED)];
         if ($urandom_range(99) < current[f].wrong_percent) right = !right;
         leaf.bits[l][k] = right;
       end
@@ -374,7 +384,8 @@ module tb_crc;
           node_latency = cycle - exp.accept_cycle;
           if (node_err) errors_seen++;
           if (ok) passed++;
-          else
+          if (ok && exp.stop_point && exp.all_failed) early_stop_seen++;
+          if (!ok)
             fail($sformatf(
                  "frame %0d update: flags %b all %b error %b, expected all %b error %b after %0d cycles",
                  exp.frame,
@@ -438,6 +449,7 @@ module tb_crc;
         if (node_presented.count == NODE_MAX) full_leaves++;
         last_accept[f] = cycle;
         exp = model[f].update(node_presented);
+        exp.stop_point = current[f].fixed_final && leaf_next[f] < current[f].leaves.size() - 1;
         exp.frame = f;
         exp.accept_cycle = cycle;
         node_expect_q.push_back(exp);
@@ -499,23 +511,29 @@ module tb_crc;
               int live;
               int threshold;
               final_result_c exp;
-              live = 0;
-              while (live == 0) live = $urandom_range(255);
-              if ($urandom_range(3) == 0) live = 255;
-              for (int l = 0; l < L; l++) begin
-                pm[l] = current[f].tie_finals ? 100 + $urandom_range(2) : $urandom_range(4095);
-              end
-              threshold = $urandom_range(4095);
-              begin
-                final_result_c probe;
-                probe = model[f].choose(pm, live, 0);
-                case ($urandom_range(
-                    3
-                ))
-                  0: threshold = probe.metric;
-                  1: threshold = (probe.metric > 0) ? probe.metric - 1 : 0;
-                  default: ;
-                endcase
+              if (current[f].fixed_final) begin
+                pm = current[f].final_pm;
+                live = current[f].final_live;
+                threshold = current[f].final_threshold;
+              end else begin
+                live = 0;
+                while (live == 0) live = $urandom_range(LIVE_ALL);
+                if ($urandom_range(3) == 0) live = LIVE_ALL;
+                for (int l = 0; l < L; l++) begin
+                  pm[l] = current[f].tie_finals ? 100 + $urandom_range(2) : $urandom_range(4095);
+                end
+                threshold = $urandom_range(4095);
+                begin
+                  final_result_c probe;
+                  probe = model[f].choose(pm, live, 0);
+                  case ($urandom_range(
+                      3
+                  ))
+                    0: threshold = probe.metric;
+                    1: threshold = (probe.metric > 0) ? probe.metric - 1 : 0;
+                    default: ;
+                  endcase
+                end
               end
               exp = model[f].choose(pm, live, threshold);
               exp.accept_cycle = cycle + 1;  // sampled at the next edge
@@ -610,13 +628,13 @@ module tb_crc;
     int checks[$];
     int live;
     prog = new();
-    prog.syndrome = $urandom_range(32'hffffff);
+    prog.syndrome = $urandom_range(SYNDROME_MAX);
     prog.rnti_en = rnti_en;
     prog.rnti[0] = $urandom_range(32'hffff);
     for (int r = 1; r < MAX_RNTIS; r++) begin
       // neighbours differ in one masked bit, so masks often keep two RNTIs
-      prog.rnti[r] = ($urandom_range(1) == 1) ? prog.rnti[r-1] ^ (1 << $urandom_range(15)) :
-          $urandom_range(32'hffff);
+      prog.rnti[r] = ($urandom_range(1) == 1) ?
+          prog.rnti[r-1] ^ (1 << $urandom_range(DCI_MASK_LEN - 1)) : $urandom_range(32'hffff);
     end
     prog.wrong_percent = wrong_percent;
     prog.finals = 3;
@@ -634,7 +652,7 @@ module tb_crc;
       for (int k = 0; k < leaf.count; k++) begin
         leaf.check[k] = (checks.size() != 0) && ($urandom_range(3) == 0);
         if (leaf.check[k]) leaf.value[k] = checks.pop_front();
-        else leaf.value[k] = $urandom_range(32'hffffff);
+        else leaf.value[k] = $urandom_range(SYNDROME_MAX);
       end
       previous = live;
       case ($urandom_range(
@@ -653,8 +671,243 @@ module tb_crc;
     return prog;
   endfunction
 
+`ifdef FTH_PROOF_SIZE
+  // CODES OF N = 16
+  // A code case is a DCI on a code of N = 16: frozen set from the polar
+  // sequence, leaves by the node rules, c' order by the DCI interleaver. The
+  // sent bits ride on one line of survivors and the other paths carry copies
+  // with random errors.
+  localparam int N = DEC_N_MAX;
+  localparam int LOG_N = DEC_LOG_N_MAX;
+  localparam int ILV_K_MAX = 164;
+  localparam int RNTI_MASKED = (1 << DCI_MASK_LEN) - 1;  // RNTI bits that reach the mask
+
+  typedef enum int {
+    CASE_DETECTED,
+    CASE_OTHER_PATH,
+    CASE_THRESHOLD,
+    CASE_UNDETECTED,
+    CASE_EARLY_STOP
+  } code_case_e;
+
+  // CRC parity of a message, p_m in bit m.
+  function automatic int crc_parity(input bit message[$]);
+    int poly;
+    int state;
+    int parity;
+    case (DCI_CRC_LEN)
+      6: poly = int'(fth_tables_pkg::CRC6_POLY);
+      11: poly = int'(fth_tables_pkg::CRC11_POLY);
+      default: poly = int'(fth_tables_pkg::CRC24C_POLY);
+    endcase
+    state = 0;
+    foreach (message[i]) begin
+      bit feedback;
+      feedback = message[i] ^ state[DCI_CRC_LEN-1];
+      state = (state << 1) & SYNDROME_MAX;
+      if (feedback) state = state ^ poly;
+    end
+    parity = 0;
+    for (int m = 0; m < DCI_CRC_LEN; m++) parity[m] = state[DCI_CRC_LEN-1-m];
+    return parity;
+  endfunction
+
+  // Information bits of each leaf in decode order.
+  function automatic void leaf_sizes(input int k, ref int counts[$]);
+    bit frozen[N];
+    int seen;
+    int stack_stage[$];
+    int stack_base[$];
+    foreach (frozen[i]) frozen[i] = 1'b1;
+    seen = 0;
+    for (int r = 1023; r >= 0 && seen < k; r--) begin
+      int q;
+      q = int'(fth_tables_pkg::REL_SEQ[r]);
+      if (q < N) begin
+        frozen[q] = 1'b0;
+        seen++;
+      end
+    end
+    counts.delete();
+    stack_stage.push_back(LOG_N);
+    stack_base.push_back(0);
+    while (stack_stage.size() != 0) begin
+      int stage;
+      int base;
+      int size;
+      int info;
+      bit leaf;
+      stage = stack_stage.pop_back();
+      base  = stack_base.pop_back();
+      size  = 1 << stage;
+      info  = 0;
+      for (int i = 0; i < size; i++) info += !frozen[base+i];
+      leaf = (info == 0) || (size == 1) ||
+          (info == 1 && !frozen[base+size-1] && size <= REP_MAX) ||
+          (info == size && size <= R1_MAX) ||
+          (info == size - 1 && frozen[base] && size <= SPC_MAX);
+      if (stage == LOG_N) leaf = 1'b0;  // the compiler always splits the root
+      if (leaf) begin
+        counts.push_back(info);
+      end else begin
+        stack_stage.push_back(stage - 1);
+        stack_base.push_back(base + size / 2);
+        stack_stage.push_back(stage - 1);
+        stack_base.push_back(base);
+      end
+    end
+  endfunction
+
+  function automatic program_c build_code_case(input code_case_e kind, input int a_len,
+                                               output int true_path);
+    program_c prog;
+    int k;
+    int counts[$];
+    int interleaver[$];
+    bit payload[$];
+    bit message[$];
+    bit sent[$];  // c in transmission order
+    int column[$];
+    int parity;
+    int rnti_sent;
+    int sent_index;
+    int previous;
+    int line;
+    int ordinal;
+    k = a_len + DCI_CRC_LEN;
+    leaf_sizes(k, counts);
+    for (int m = 0; m < ILV_K_MAX; m++) begin
+      int value;
+      value = int'(fth_tables_pkg::DCI_ILV_MAX[m]);
+      if (value >= ILV_K_MAX - k) interleaver.push_back(value - (ILV_K_MAX - k));
+    end
+
+    // payload, columns, initial syndrome and the masked parity
+    for (int j = 0; j < a_len; j++) payload.push_back(1'($urandom_range(1)));
+    for (int j = 0; j < a_len; j++) begin
+      bit unit[$];
+      for (int i = 0; i < a_len; i++) unit.push_back(i == j);
+      column.push_back(crc_parity(unit));
+    end
+    for (int i = 0; i < DCI_CRC_LEN; i++) message.push_back(1'b1);
+    for (int j = 0; j < a_len; j++) message.push_back(1'b0);
+    prog = new();
+    prog.syndrome = crc_parity(message);
+    for (int j = 0; j < a_len; j++) message[DCI_CRC_LEN+j] = payload[j];
+    parity = crc_parity(message);
+    rnti_sent = $urandom_range(32'hffff);
+    sent = payload;
+    for (int m = 0; m < DCI_CRC_LEN; m++) begin
+      bit p;
+      p = parity[m];
+      if (m >= UNMASKED) p = p ^ rnti_sent[DCI_MASK_LEN-1-(m-UNMASKED)];
+      sent.push_back(p);
+    end
+
+    // RNTIs: the sent one enabled, or left out with no alias in the mask
+    sent_index = $urandom_range(MAX_RNTIS - 1);
+    for (int r = 0; r < MAX_RNTIS; r++) begin
+      prog.rnti[r] = $urandom_range(32'hffff);
+      if (((prog.rnti[r] ^ rnti_sent) & RNTI_MASKED) == 0) prog.rnti[r] ^= 1;
+    end
+    prog.rnti_en = $urandom_range(255) | 1;
+    if (kind inside {CASE_DETECTED, CASE_OTHER_PATH, CASE_THRESHOLD}) begin
+      prog.rnti[sent_index] = rnti_sent;
+      prog.rnti_en |= 1 << sent_index;
+    end
+
+    // leaves and survivors
+    previous = 1;
+    line = 0;
+    ordinal = 0;
+    foreach (counts[n]) begin
+      leaf_c leaf;
+      int line_next;
+      leaf = new();
+      leaf.count = counts[n];
+      for (int k_leaf = 0; k_leaf < leaf.count; k_leaf++) begin
+        int j;
+        j = interleaver[ordinal+k_leaf];
+        leaf.check[k_leaf] = j >= a_len;
+        leaf.value[k_leaf] = (j < a_len) ? column[j] : j - a_len;
+      end
+      leaf.live = (leaf.count == 0) ? previous : ((2 * previous > L) ? L : 2 * previous);
+      line_next = (kind == CASE_OTHER_PATH && leaf.live > 1) ? 1 : 0;
+      for (int l = 0; l < L; l++) begin
+        leaf.anc[l] = (l == line_next) ? line : $urandom_range(previous - 1);
+        for (int k_leaf = 0; k_leaf < leaf.count; k_leaf++) begin
+          bit value;
+          value = sent[interleaver[ordinal+k_leaf]];
+          if (l != line_next && $urandom_range(2) == 0) value = !value;
+          leaf.bits[l][k_leaf] = value;
+        end
+      end
+      leaf.has_bits = 1'b1;
+      leaf.corrupt  = 1'b0;
+      prog.leaves.push_back(leaf);
+      ordinal += leaf.count;
+      previous = leaf.live;
+      line = line_next;
+    end
+    true_path = line;
+
+    // final choice: the sent line at the second lowest metric or lower
+    prog.wrong_percent = 0;
+    prog.finals = 1;
+    prog.tie_finals = 1'b0;
+    prog.abort_at = -1;
+    prog.flipped = 1'b0;
+    prog.fixed_final = 1'b1;
+    prog.final_live = (1 << previous) - 1;
+    for (int l = 0; l < L; l++) prog.final_pm[l] = $urandom_range(900, 200);
+    prog.final_pm[line] = $urandom_range(190, 20);
+    if (kind == CASE_OTHER_PATH) prog.final_pm[0] = 10;
+    prog.final_threshold = (kind == CASE_THRESHOLD) ? prog.final_pm[line] - 1 :
+        (kind == CASE_DETECTED) ? prog.final_pm[line] : PM_MAX;
+    return prog;
+  endfunction
+
+  // The case is redrawn until the reference gives the outcome it stands for.
+  task automatic push_code_case(input int f, input code_case_e kind, input int a_len);
+    for (int attempt = 0; attempt < 200; attempt++) begin
+      program_c prog;
+      crc_model scratch;
+      final_result_c choice;
+      int true_path;
+      bit stopped;
+      bit met;
+      prog = build_code_case(kind, a_len, true_path);
+      scratch = new();
+      scratch.start(prog);
+      stopped = 1'b0;
+      foreach (prog.leaves[n]) begin
+        node_result_c res;
+        res = scratch.update(prog.leaves[n]);
+        if (res.all_failed && n < prog.leaves.size() - 1) stopped = 1'b1;
+      end
+      choice = scratch.choose(prog.final_pm, prog.final_live, prog.final_threshold);
+      case (kind)
+        CASE_DETECTED, CASE_OTHER_PATH:
+        met = !stopped && choice.code == HYP_DETECTED && choice.path == true_path;
+        CASE_THRESHOLD: met = !stopped && choice.code == HYP_THRESHOLD && choice.path == true_path;
+        CASE_UNDETECTED: met = !stopped && choice.code == HYP_CRC_FAIL;
+        default: met = stopped && choice.code == HYP_CRC_FAIL;
+      endcase
+      if (met) begin
+        program_q[f].push_back(prog);
+        code_cases++;
+        return;
+      end
+    end
+    fail($sformatf("no %s case found for A = %0d", kind.name(), a_len));
+  endtask
+`endif
+
   // BACKDOOR
   // Generate blocks take constant indices, hence the choice on the frame.
+  localparam int INDEX_W = $clog2(ENTRY_DEPTH);
+  localparam int BIT_W = $clog2(ENTRY_BITS);
+
   function automatic void buffer_state(input int f, output int count, output int take);
     if (f == 0) begin
       count = int'(u_dut.g_buffer[0].u_buffer.count_r);
@@ -666,8 +919,8 @@ module tb_crc;
   endfunction
 
   function automatic void flip_entry(input int f, input int index, input int bit_index);
-    if (f == 0) u_dut.g_buffer[0].u_buffer.flip_bit(6'(index), 5'(bit_index));
-    else u_dut.g_buffer[1].u_buffer.flip_bit(6'(index), 5'(bit_index));
+    if (f == 0) u_dut.g_buffer[0].u_buffer.flip_bit(INDEX_W'(index), BIT_W'(bit_index));
+    else u_dut.g_buffer[1].u_buffer.flip_bit(INDEX_W'(index), BIT_W'(bit_index));
   endfunction
 
   // Flips one bit of an entry that a later update of frame f reads, and marks
@@ -747,6 +1000,8 @@ module tb_crc;
     free_flips = 0;
     errors_seen = 0;
     mem_error_seen = 0;
+    early_stop_seen = 0;
+    code_cases = 0;
     node_presented = null;
     entry_presented = 1'b0;
     init_valid = 1'b0;
@@ -779,10 +1034,44 @@ module tb_crc;
     end
     run_until_idle(5000);
 
+`ifdef FTH_PROOF_SIZE
+    // codes of N = 16 with CRC6 and the RNTI mask
+    begin
+      int detected_before;
+      int threshold_before;
+      int crc_fail_before;
+      detected_before  = detected_seen;
+      threshold_before = threshold_seen;
+      crc_fail_before  = crc_fail_seen;
+      for (int a_len = DCI_A_MIN; a_len <= DCI_A_MAX; a_len++) begin
+        push_code_case(a_len % NUM_FRAMES, CASE_DETECTED, a_len);
+      end
+      push_code_case(0, CASE_OTHER_PATH, 4);
+      push_code_case(1, CASE_OTHER_PATH, 7);
+      push_code_case(0, CASE_THRESHOLD, 6);
+      push_code_case(0, CASE_UNDETECTED, 8);
+      push_code_case(1, CASE_UNDETECTED, 3);
+      push_code_case(1, CASE_EARLY_STOP, 1);
+      push_code_case(0, CASE_EARLY_STOP, 2);
+      run_until_idle(20000);
+      $display("tb_crc: %0d code cases: %0d detected, %0d threshold, %0d crc fail, %0d early stops",
+               code_cases, detected_seen - detected_before, threshold_seen - threshold_before,
+               crc_fail_seen - crc_fail_before, early_stop_seen);
+      if (code_cases == DCI_A_MAX - DCI_A_MIN + 8 && detected_seen - detected_before == 12 &&
+          threshold_seen - threshold_before == 1 && crc_fail_seen - crc_fail_before == 4 &&
+          early_stop_seen >= 2) begin
+        passed++;
+      end else begin
+        fail("code cases did not give their outcomes");
+      end
+    end
+
+`endif
     // a start drops the update taken in the cycle before it
     for (int k = 0; k < 6; k++) begin
       for (int f = 0; f < NUM_FRAMES; f++) begin
-        prog = make_program(2, 32'hff);
+        // a restart needs a leaf after the dropped one, which short CRCs may lack
+        do prog = make_program(2, 32'hff); while (prog.leaves.size() <= 1 + k % 3);
         prog.abort_at = 1 + k % 3;
         program_q[f].push_back(prog);
       end

@@ -257,6 +257,9 @@ module tb_path;
     for (int f = 0; f < NUM_FRAMES; f++) begin
       if (frame_q[f].size() != 0 || outstanding[f]) return 1'b0;
     end
+`ifdef FTH_PROOF_SIZE
+    if (!codes_idle()) return 1'b0;
+`endif
     return presented == null;
   endfunction
 
@@ -295,6 +298,9 @@ module tb_path;
     end
     outstanding[f]  = 1'b0;
     last_done_cycle = cycle;
+`ifdef FTH_PROOF_SIZE
+    code_done(f, exp);
+`endif
   endtask
 
   // DRIVER AND MONITOR
@@ -336,6 +342,9 @@ module tb_path;
           int f;
           leaf_c item;
           f = order[k];
+`ifdef FTH_PROOF_SIZE
+          if (frame_q[f].size() == 0 && !outstanding[f]) code_refill(f);
+`endif
           if (frame_q[f].size() == 0) continue;
           item = frame_q[f][0];
           if (item.is_init) begin
@@ -396,12 +405,17 @@ module tb_path;
     endcase
   endfunction
 
+  // Leaf stages stop at the root stage of the largest code.
+  function automatic int stage_cap(input int stage);
+    return (stage < DEC_LOG_N_MAX) ? stage : DEC_LOG_N_MAX;
+  endfunction
+
   // Rows of magnitudes come sorted, as the least-reliable search sends them.
   function automatic leaf_c make_leaf(input fth_op_e op, input int stage);
     leaf_c item;
     item = new();
     item.op = op;
-    item.stage = stage;
+    item.stage = stage_cap(stage);
     for (int l = 0; l < L; l++) begin
       int row[L];
       item.pen0[l]   = random_pen();
@@ -430,7 +444,7 @@ module tb_path;
     leaf_c item;
     item = new();
     item.op = op;
-    item.stage = stage;
+    item.stage = stage_cap(stage);
     for (int l = 0; l < L; l++) begin
       item.pen0[l] = pen;
       item.pen1[l] = pen;
@@ -438,6 +452,312 @@ module tb_path;
     end
     return item;
   endfunction
+
+`ifdef FTH_PROOF_SIZE
+  // CODES OF N = 16
+  // A code of N = 16 is decoded leaf by leaf. Each leaf's statistics come
+  // from the survivors' own LLRs and decisions, which are updated from the
+  // reference result, so the run never reads the unit's outputs.
+  localparam int N = DEC_N_MAX;
+  localparam int LOG_N = DEC_LOG_N_MAX;
+
+  function automatic int sat_llr(input int value);
+    if (value > LLR_MAX) return LLR_MAX;
+    if (value < -LLR_MAX) return -LLR_MAX;
+    return value;
+  endfunction
+
+  function automatic int abs_int(input int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  class code_run;
+    int      k;
+    bit      noisy;
+    bit      frozen       [N];
+    bit      u_sent       [N];
+    int      channel      [N];
+    fth_op_e node_op      [$];
+    int      node_stage   [$];
+    int      node_base    [$];
+    int      next_node;
+    bit      leaf_pending;
+    bit      finished;
+    bit      decoded;
+    int      live;
+    bit      u            [L] [N];
+    bit      hard         [L] [N];
+    int      order        [L] [N];  // q_t of each node-start path
+    int      splits;
+    int      best_metric;
+
+    // Frozen set from the polar sequence, then the leaves by the node rules.
+    function new(input int k_info, input bit with_noise, input int mag_max);
+      int seen;
+      int stack_stage[$];
+      int stack_base [$];
+      k = k_info;
+      noisy = with_noise;
+      foreach (frozen[i]) frozen[i] = 1'b1;
+      seen = 0;
+      for (int r = 1023; r >= 0 && seen < k; r--) begin
+        int q;
+        q = int'(fth_tables_pkg::REL_SEQ[r]);
+        if (q < N) begin
+          frozen[q] = 1'b0;
+          seen++;
+        end
+      end
+
+      stack_stage.push_back(LOG_N);
+      stack_base.push_back(0);
+      while (stack_stage.size() != 0) begin
+        int stage;
+        int base;
+        int size;
+        int info;
+        fth_op_e op;
+        bit leaf;
+        stage = stack_stage.pop_back();
+        base  = stack_base.pop_back();
+        size  = 1 << stage;
+        info  = 0;
+        for (int i = 0; i < size; i++) info += !frozen[base+i];
+        leaf = 1'b1;
+        if (info == 0) op = OP_R0;
+        else if (size == 1) op = OP_R1;
+        else if (info == 1 && !frozen[base+size-1] && size <= REP_MAX) op = OP_REP;
+        else if (info == size && size <= R1_MAX) op = OP_R1;
+        else if (info == size - 1 && frozen[base] && size <= SPC_MAX) op = OP_SPC;
+        else leaf = 1'b0;
+        if (stage == LOG_N) leaf = 1'b0;  // the compiler always splits the root
+        if (leaf) begin
+          node_op.push_back(op);
+          node_stage.push_back(stage);
+          node_base.push_back(base);
+        end else begin
+          stack_stage.push_back(stage - 1);
+          stack_base.push_back(base + size / 2);
+          stack_stage.push_back(stage - 1);
+          stack_base.push_back(base);
+        end
+      end
+
+      // noiseless LLRs agree with the code word, noisy ones flip a few weak signs
+      foreach (u_sent[i]) u_sent[i] = frozen[i] ? 1'b0 : 1'($urandom_range(1));
+      begin
+        bit word[N];
+        word = u_sent;
+        transform(word, N);
+        foreach (channel[i]) begin
+          int magnitude;
+          magnitude  = $urandom_range(mag_max, 1);
+          channel[i] = word[i] ? -magnitude : magnitude;
+          if (noisy && magnitude < mag_max / 2 && $urandom_range(99) < 25) begin
+            channel[i] = -channel[i];
+          end
+        end
+      end
+
+      next_node = 0;
+      leaf_pending = 1'b0;
+      finished = 1'b0;
+      decoded = 1'b0;
+      live = 1;
+      splits = 0;
+      foreach (u[l, i]) u[l][i] = 1'b0;
+    endfunction
+
+    // In-place polar transform, its own inverse.
+    static function void transform(ref bit bits[N], input int size);
+      for (int half = 1; half < size; half *= 2) begin
+        for (int i = 0; i < size; i++) begin
+          if ((i & half) == 0) bits[i] = bits[i] ^ bits[i+half];
+        end
+      end
+    endfunction
+
+    // LLRs of the node at (stage, base) along path l, by F and G from the root.
+    function void node_llrs(input int l, input int stage, input int base, output int a[N]);
+      a = channel;
+      for (int s = LOG_N; s > stage; s--) begin
+        int half;
+        int parent;
+        int child  [N];
+        half   = 1 << (s - 1);
+        parent = base & ~((1 << s) - 1);
+        if ((base & half) == 0) begin
+          for (int i = 0; i < half; i++) begin
+            int least;
+            least = (abs_int(a[i]) < abs_int(a[i+half])) ? abs_int(a[i]) : abs_int(a[i+half]);
+            child[i] = ((a[i] < 0) != (a[i+half] < 0)) ? -least : least;
+          end
+        end else begin
+          bit beta[N];
+          foreach (beta[i]) beta[i] = 1'b0;
+          for (int i = 0; i < half; i++) beta[i] = u[l][parent+i];
+          transform(beta, half);
+          for (int i = 0; i < half; i++) begin
+            child[i] = sat_llr(beta[i] ? a[i+half] - a[i] : a[i+half] + a[i]);
+          end
+        end
+        for (int i = 0; i < N; i++) a[i] = (i < half) ? child[i] : 0;
+      end
+    endfunction
+
+    function leaf_c next_leaf();
+      leaf_c item;
+      int size;
+      item = new();
+      item.op = node_op[next_node];
+      item.stage = node_stage[next_node];
+      size = 1 << item.stage;
+      for (int l = 0; l < live; l++) begin
+        int a[N];
+        int magnitude[N];
+        bit parity;
+        node_llrs(l, item.stage, node_base[next_node], a);
+        parity = 1'b0;
+        for (int i = 0; i < size; i++) begin
+          magnitude[i] = abs_int(a[i]);
+          hard[l][i] = a[i] < 0;
+          parity = parity ^ hard[l][i];
+          if (a[i] < 0) item.pen0[l] += magnitude[i];
+          else item.pen1[l] += magnitude[i];
+          order[l][i] = i;
+        end
+        // order by (|a|, i)
+        for (int i = 1; i < size; i++) begin
+          int j;
+          int pos;
+          pos = order[l][i];
+          j   = i - 1;
+          while (j >= 0 && magnitude[order[l][j]] > magnitude[pos]) begin
+            order[l][j+1] = order[l][j];
+            j--;
+          end
+          order[l][j+1] = pos;
+        end
+        for (int t = 0; t < L; t++) item.mag[l][t] = (t < size) ? magnitude[order[l][t]] : 0;
+        item.parity[l] = parity;
+      end
+      leaf_pending = 1'b1;
+      return item;
+    endfunction
+
+    // Survivors take their node-start path's decisions and then their own.
+    function void apply(input result_c res);
+      bit next_u[L][N];
+      int size;
+      int base;
+      size = 1 << node_stage[next_node];
+      base = node_base[next_node];
+      for (int r = 0; r < res.live; r++) begin
+        int p;
+        bit beta[N];
+        p = res.anc[r];
+        next_u[r] = u[p];
+        foreach (beta[i]) beta[i] = 1'b0;
+        for (int i = 0; i < size; i++) begin
+          case (res.op)
+            OP_R0:   beta[i] = 1'b0;
+            OP_REP:  beta[i] = res.flips[r][0];
+            default: beta[i] = hard[p][i];
+          endcase
+        end
+        if (res.op == OP_R1 || res.op == OP_SPC) begin
+          for (int t = 0; t < L && t < size; t++) begin
+            if (res.flips[r][t]) beta[order[p][t]] = !beta[order[p][t]];
+          end
+        end
+        if (res.op == OP_SPC) beta[order[p][0]] = hard[p][order[p][0]] ^ res.parity[r];
+        transform(beta, size);
+        for (int i = 0; i < size; i++) next_u[r][base+i] = beta[i];
+      end
+      for (int r = 0; r < res.live; r++) u[r] = next_u[r];
+      live = res.live;
+      splits += res.splits;
+      leaf_pending = 1'b0;
+      next_node++;
+      if (next_node == node_op.size()) begin
+        int best;
+        best = 0;
+        for (int r = 1; r < live; r++) if (res.pm[r] < res.pm[best]) best = r;
+        best_metric = res.pm[best];
+        decoded = 1'b1;
+        for (int i = 0; i < N; i++) if (!frozen[i] && u[best][i] != u_sent[i]) decoded = 1'b0;
+        finished = 1'b1;
+      end
+    endfunction
+  endclass
+
+  code_run code_q        [NUM_FRAMES] [$];
+  code_run code_active   [NUM_FRAMES];
+  int      codes_run;
+  int      codes_decoded;
+  int      code_leaves;
+  int      code_splits;
+  int      code_dones;
+
+  function automatic bit codes_idle();
+    for (int f = 0; f < NUM_FRAMES; f++) begin
+      if (code_q[f].size() != 0) return 1'b0;
+      if (code_active[f] != null && !code_active[f].finished) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic code_refill(input int f);
+    code_run run;
+    run = code_active[f];
+    if (run == null) begin
+      if (code_q[f].size() == 0) return;
+      code_active[f] = code_q[f].pop_front();
+      push(f, make_init());
+    end else if (!run.leaf_pending) begin
+      push(f, run.next_leaf());
+    end
+  endtask
+
+  // A finished code is scored and leaves the frame free for the next one.
+  task automatic code_done(input int f, input result_c res);
+    code_run run;
+    int leaves;
+    int splits;
+    run = code_active[f];
+    if (run == null || !run.leaf_pending) return;
+    run.apply(res);
+    code_dones++;
+    if (!run.finished) return;
+    code_counts(run, leaves, splits);
+    code_leaves += leaves;
+    code_splits += splits;
+    if (splits != run.splits)
+      fail($sformatf("code K = %0d: %0d splits, %0d by the rules", run.k, run.splits, splits));
+    codes_run++;
+    if (run.decoded) codes_decoded++;
+    if (!run.noisy && !(run.decoded && run.best_metric == 0)) begin
+      fail($sformatf("noiseless code K = %0d decoded wrong, metric %0d", run.k, run.best_metric));
+    end
+    code_active[f] = null;
+  endtask
+
+  // Reference counts of a code: leaves and splits.
+  function automatic void code_counts(input code_run run, output int leaves, output int splits);
+    leaves = run.node_op.size();
+    splits = 0;
+    foreach (run.node_op[n]) begin
+      int size;
+      size = 1 << run.node_stage[n];
+      case (run.node_op[n])
+        OP_REP:  splits += 1;
+        OP_R1:   splits += (size < L - 1) ? size : L - 1;
+        OP_SPC:  splits += ((size < L) ? size : L) - 1;
+        default: ;
+      endcase
+    end
+  endfunction
+`endif
 
   task automatic run_until_empty(input int limit);
     int start;
@@ -456,9 +776,9 @@ module tb_path;
     frame_q[f].push_back(item);
   endtask
 
-  // Three REP splits with zero penalties give eight live paths at metric zero.
+  // PATH_W REP splits with zero penalties fill the list at metric zero.
   task automatic push_fill(input int f);
-    repeat (3) push(f, flat_leaf(OP_REP, 1, 0, 0));
+    repeat (PATH_W) push(f, flat_leaf(OP_REP, 1, 0, 0));
   endtask
 
   // The first cycle after the reset carries a start of frame 0.
@@ -487,6 +807,13 @@ module tb_path;
     $display("tb_path: seed %0d", seed);
     for (int f = 0; f < NUM_FRAMES; f++) model[f] = new();
     passed = 0;
+`ifdef FTH_PROOF_SIZE
+    codes_run = 0;
+    codes_decoded = 0;
+    code_leaves = 0;
+    code_splits = 0;
+    code_dones = 0;
+`endif
     failed = 0;
     cycle = 0;
     idle_percent = 0;
@@ -519,8 +846,8 @@ module tb_path;
     for (int s = 0; s <= 5; s++) push(0, make_leaf(OP_R1, s));
     for (int s = 2; s <= 5; s++) push(0, make_leaf(OP_SPC, s));
     run_until_empty(2000);
-    $display("tb_path: leaf latency R0 %0d, 1 split %0d, 7 splits %0d cycles",
-             latency_by_splits[0], latency_by_splits[1], latency_by_splits[7]);
+    $display("tb_path: leaf latency R0 %0d, 1 split %0d, %0d splits %0d cycles",
+             latency_by_splits[0], latency_by_splits[1], L - 1, latency_by_splits[L-1]);
     check_latency = 1'b0;
 
     // equal metrics among all 2L candidates
@@ -567,7 +894,7 @@ module tb_path;
       for (int k = 0; k < 6; k++) begin
         item = new();
         item.op = OP_SPC;
-        item.stage = 2 + (k % 4);
+        item.stage = stage_cap(2 + (k % 4));
         for (int l = 0; l < L; l++) begin
           item.parity[l] = (k < 3) ? 1'b1 : 1'($urandom_range(1));
           item.mag[l][0] = $urandom_range(3);
@@ -604,6 +931,34 @@ module tb_path;
     end
     run_until_empty(2000);
 
+`ifdef FTH_PROOF_SIZE
+    // codes of N = 16 on one frame, every leaf latency checked
+    check_latency = 1'b1;
+    for (int k = DCI_A_MIN + DCI_CRC_LEN; k <= DCI_K_MAX; k++) begin
+      code_run run;
+      run = new(k, 1'b0, 31);
+      code_q[0].push_back(run);
+    end
+    run_until_empty(20000);
+    check_latency = 1'b0;
+
+    // codes on both frames with gaps, noisy and saturating ones among them
+    idle_percent  = 20;
+    for (int f = 0; f < NUM_FRAMES; f++) begin
+      for (int n = 0; n < 30; n++) begin
+        code_run run;
+        run = new($urandom_range(DCI_K_MAX, 2), 1'(n % 2), (n % 3 == 0) ? LLR_MAX : 31);
+        code_q[f].push_back(run);
+      end
+    end
+    run_until_empty(40000);
+    idle_percent = 0;
+    $display("tb_path: %0d codes of N = %0d, %0d decoded right, %0d leaves, %0d splits", codes_run,
+             N, codes_decoded, code_leaves, code_splits);
+    if (code_dones == code_leaves && codes_run == 10 + 60) passed++;
+    else fail($sformatf("%0d code leaves done of %0d", code_dones, code_leaves));
+`endif
+
     // random leaves on both frames, with gaps and early requests
     for (int round = 0; round < 6; round++) begin
       idle_percent = (round % 3) * 20;
@@ -620,7 +975,7 @@ module tb_path;
     end
     idle_percent = 0;
 
-    // interleaving: one frame alone against two frames of 7-split leaves
+    // interleaving: one frame alone against two frames of (L - 1)-split leaves
     push(0, make_init());
     push_fill(0);
     run_until_empty(1000);
@@ -643,7 +998,7 @@ module tb_path;
     end
     run_until_empty(8000);
     dual_cycles = cycle - start - 4;
-    $display("tb_path: 40 leaves of 7 splits take %0d cycles on one frame, %0d on two",
+    $display("tb_path: 40 leaves of %0d splits take %0d cycles on one frame, %0d on two", L - 1,
              single_cycles, dual_cycles);
     if (dual_cycles * 100 <= single_cycles * 110) passed++;
     else fail("second frame does not fill the split loop");
@@ -653,8 +1008,10 @@ module tb_path;
     push_fill(0);
     run_until_empty(1000);
     push(0, make_leaf(OP_R1, 5));
+    // At L = 4 the leaf ends after 7 cycles and the start can wait behind two
+    // items of frame 1, so it is queued sooner there.
     while (!outstanding[0]) @(posedge clk);
-    repeat (3) @(posedge clk);
+    repeat ((L > 4) ? 3 : 1) @(posedge clk);
     item = make_init();
     item.early = 1'b1;
     push(0, item);
