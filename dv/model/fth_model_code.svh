@@ -60,6 +60,11 @@ class fth_code;
           level_ok = 1'b1;
         end
       end
+`ifdef FTH_PROOF_SIZE
+      if (e == DEC_N_MAX) begin
+        level_ok = 1'b1;
+      end
+`endif
       return level_ok && a >= DCI_A_MIN && a <= DCI_A_MAX && k <= e;
     end
     if (a < UCI_A_MIN || a > UCI_A_MAX || e > ENC_E_MAX) begin
@@ -74,6 +79,7 @@ class fth_code;
   // CONSTRUCTION
   function bit build();
     int e_log;
+    int n_max;
     int n1;
     int n2;
     int limit;
@@ -89,15 +95,18 @@ class fth_code;
       n1 = e_log;
     end
     n2 = ceil_log2(8 * k);
-    n_log = min_int(min_int(n1, n2), is_dci ? DEC_LOG_N_MAX : ENC_LOG_N_MAX);
-    if (n_log < 5) begin
-      n_log = 5;
+    n_max = is_dci ? DEC_LOG_N_MAX : ENC_LOG_N_MAX;
+    n_log = min_int(min_int(n1, n2), n_max);
+    if (n_log < min_int(5, n_max)) begin
+      n_log = min_int(5, n_max);
     end
     n = 1 << n_log;
 
+    // Codes below N = 32 exist only at the proof size. They keep the natural
+    // order, because the sub-block pattern needs N / 32 blocks.
     subblock = new[n];
     for (int i = 0; i < n; i++) begin
-      subblock[i] = SUBBLOCK_PERM[(32*i)/n] * (n / 32) + i % (n / 32);
+      subblock[i] = (n < 32) ? i : SUBBLOCK_PERM[(32*i)/n] * (n / 32) + i % (n / 32);
     end
 
     // Rate matching mode and pre-frozen set, clause 5.4.1.1
@@ -260,7 +269,8 @@ class fth_code;
   endfunction
 
   // Clause 7.3.2: parity of 24 ones followed by the payload, with the RNTI
-  // (MSB first) added to p_8 .. p_23.
+  // (MSB first) added to p_8 .. p_23. The proof size takes six ones and masks
+  // p_0 .. p_5 with RNTI bits 5 .. 0.
   static function fth_bits_t dci_crc(bit a[], bit [15:0] rnti);
     fth_bits_t parity;
     bit prefixed[];
@@ -272,10 +282,17 @@ class fth_code;
       prefixed[DCI_CRC_LEN+i] = a[i];
     end
     parity = crc_bits(prefixed, DCI_CRC_LEN);
-    for (int i = 0; i < DCI_MASK_LEN; i++) begin
-      parity[DCI_CRC_LEN-DCI_MASK_LEN+i] ^= rnti[DCI_MASK_LEN-1-i];
+    foreach (parity[m]) begin
+      parity[m] ^= rnti_bit(rnti, m);
     end
     return parity;
+  endfunction
+
+  // RNTI bit added to p_m. The last DCI_MASK_LEN parity bits take RNTI bits
+  // DCI_MASK_LEN - 1 down to 0.
+  static function bit rnti_bit(bit [15:0] rnti, int m);
+    int unmasked = DCI_CRC_LEN - DCI_MASK_LEN;
+    return (m >= unmasked) ? rnti[DCI_MASK_LEN-1-(m-unmasked)] : 1'b0;
   endfunction
 
   static function bit [23:0] dci_crc_column(int a_len, int j);

@@ -132,8 +132,8 @@ class fth_dec_model;
       pm[l] = path[l].metric;
       parity[l] = 1'b0;
       for (int i = 0; i < size; i++) begin
-        mag[l][i] = magnitude(path[l].llr[ins.stage][i]);
-        hard[l][i] = path[l].llr[ins.stage][i] < 0;
+        mag[l][i] = magnitude(path[l].llr[int'(ins.stage)][i]);
+        hard[l][i] = path[l].llr[int'(ins.stage)][i] < 0;
         decision[l][i] = (ins.op == OP_R1 || ins.op == OP_SPC) ? hard[l][i] : 1'b0;
         parity[l] ^= hard[l][i];
       end
@@ -242,8 +242,8 @@ class fth_dec_model;
 
       // Partial sums, then u bits by the node's own transform
       for (int i = 0; i < size; i++) begin
-        if (ins.is_right) next[r].beta_right[ins.stage][i] = decision[r][i];
-        else next[r].beta_left[ins.stage][i] = decision[r][i];
+        if (ins.is_right) next[r].beta_right[int'(ins.stage)][i] = decision[r][i];
+        else next[r].beta_left[int'(ins.stage)][i] = decision[r][i];
         u[i] = decision[r][i];
       end
       for (int half = 1; half < size; half *= 2) begin
@@ -283,7 +283,9 @@ class fth_dec_model;
     foreach (crc[i]) begin
       fth_crc_entry_t entry;
       entry = crc[i];
-      if (entry.op == OP_CRC_PAY && next[r].cbits[info_base+i]) next[r].syndrome ^= entry.value;
+      if (entry.op == OP_CRC_PAY && next[r].cbits[info_base+i]) begin
+        next[r].syndrome ^= entry.value[DCI_CRC_LEN-1:0];
+      end
     end
     foreach (crc[i]) begin
       fth_crc_entry_t entry;
@@ -293,12 +295,12 @@ class fth_dec_model;
       if (entry.op != OP_CRC_CHK) continue;
       m = int'(entry.value[4:0]);
       value = next[r].cbits[info_base+i];
-      if (m < DCI_CRC_LEN - DCI_MASK_LEN) begin
+      if (m < int'(DCI_CRC_LEN - DCI_MASK_LEN)) begin
         if (value != next[r].syndrome[m]) next[r].failed = 1'b1;
       end else begin
         for (int index = 0; index < MAX_RNTIS; index++) begin
           bit expected;
-          expected = next[r].syndrome[m] ^ rnti_list[index][RNTI_W-1-(m-8)];
+          expected = next[r].syndrome[m] ^ fth_code::rnti_bit(rnti_list[index], m);
           if (expected != value) next[r].mask[index] = 1'b0;
         end
         if (next[r].mask == '0) next[r].failed = 1'b1;

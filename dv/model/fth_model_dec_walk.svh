@@ -26,7 +26,7 @@ class fth_dec_walk;
     for (int u = 0; u < c.n; u++) info_before[u+1] = info_before[u] + int'(info[u]);
 
     column = new[c.a];
-    foreach (column[j]) column[j] = fth_code::dci_crc_column(c.a, j);
+    foreach (column[j]) column[j] = DCI_CRC_LEN'(fth_code::dci_crc_column(c.a, j));
   endfunction
 
   // Node rules in priority order. A node that matches none is internal.
@@ -62,7 +62,7 @@ class fth_dec_walk;
     word.rsvd = '0;
     if (j < code.a) begin
       word.op = OP_CRC_PAY;
-      word.value = column[j];
+      word.value = 24'(column[j]);
     end else begin
       word.op = OP_CRC_CHK;
       word.value = 24'(j - code.a);
@@ -80,8 +80,9 @@ class fth_dec_walk;
     int size;
     size = 1 << stage;
 
-    // Leaf and its CRC entries
-    if (leaf_op(stage, u_base, op)) begin
+    // Leaf and its CRC entries. The root is always split, because the engine
+    // takes a leaf's LLRs from the F or G that produces it.
+    if (stage < code.n_log && leaf_op(stage, u_base, op)) begin
       if (leaves >= (1 << 6)) $fatal(1, "fth_dec_walk: more than 64 leaves");
       entries.push_back(instr(op, stage, is_right, u_base, leaves));
       leaves++;

@@ -1,15 +1,19 @@
 class fth_encoder;
 
   static function void encode_dci(bit a[], bit [15:0] rnti, int al, output bit coded[]);
+    encode_dci_e(a, rnti, E_PER_CCE * al, coded);
+  endfunction
+
+  static function void encode_dci_e(bit a[], bit [15:0] rnti, int e, output bit coded[]);
     fth_code code;
     fth_bits_t parity;
     bit c[];
     bit c_prime[];
 
-    code = new(1'b1, a.size(), E_PER_CCE * al);
+    code = new(1'b1, a.size(), e);
 
     if (!code.legal) begin
-      $error("fth_encoder: DCI A=%0d AL=%0d is outside the legal set", a.size(), al);
+      $error("fth_encoder: DCI A=%0d E=%0d is outside the legal set", a.size(), e);
       coded = new[0];
       return;
     end

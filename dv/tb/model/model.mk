@@ -28,3 +28,31 @@ model-build: $(MODEL_BIN)
 $(MODEL_BIN): $(MODEL_DEPS)
 	@mkdir -p $(MODEL_BUILD)
 	$(VERILATOR) $(MODEL_FLAGS) $(MODEL_SOURCES)
+
+# PROOF SIZE
+MODEL_PROOF_SEED ?= 1
+MODEL_PROOF_BUILD := $(BUILD)/model_proof
+MODEL_PROOF_BIN := $(MODEL_PROOF_BUILD)/tb_model_proof
+MODEL_PROOF_SOURCES := $(filter-out dv/tb/model/tb_model_dec.sv,$(MODEL_SOURCES)) \
+	dv/tb/model/tb_model_proof.sv
+
+MODEL_PROOF_FLAGS := --binary --timing --assert -O1 -j 2 \
+	+define+FTH_PROOF_SIZE \
+	--top-module tb_model_proof \
+	+incdir+dv/model \
+	-CFLAGS -O1 \
+	--Mdir $(MODEL_PROOF_BUILD)/obj \
+	-o ../tb_model_proof
+
+.PHONY: model_proof test-model_proof build-model_proof
+
+model_proof: $(MODEL_PROOF_BIN)
+	$(MODEL_PROOF_BIN) +verilator+seed+$(MODEL_PROOF_SEED)
+
+test-model_proof: model_proof
+
+build-model_proof: $(MODEL_PROOF_BIN)
+
+$(MODEL_PROOF_BIN): $(MODEL_PROOF_SOURCES) $(wildcard dv/model/*.svh)
+	@mkdir -p $(MODEL_PROOF_BUILD)
+	$(VERILATOR) $(MODEL_PROOF_FLAGS) $(MODEL_PROOF_SOURCES)
