@@ -51,7 +51,8 @@ module fth_pe
 
   // The deepest RAM wrappers of the engine, a stage 8 bank of both frames and
   // a bit memory bank
-  localparam int unsigned WIDE_WORDS = NUM_FRAMES * (1 << (WIDE_STAGE_LO + 1)) / WORD_LLRS;
+  localparam int unsigned WIDE_WORDS =
+      (NUM_WIDE > 0) ? NUM_FRAMES * (1 << (NUM_STAGES - 1)) / WORD_LLRS : 0;
   localparam int unsigned SCRUB_CYCLES = (WIDE_WORDS > BIT_WORDS / 2) ? WIDE_WORDS : BIT_WORDS / 2;
 
   // FRAME SIGNALS

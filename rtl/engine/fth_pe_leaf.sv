@@ -165,6 +165,7 @@ module fth_pe_leaf
       old_pen0 = acc_r[s1_frame_r][p].pen0;
       old_pen1 = acc_r[s1_frame_r][p].pen1;
       old_hard = acc_r[s1_frame_r][p].hard;
+      old_keys = '1;
       for (int t = 0; t < LIST_SIZE; t++) begin
         old_keys[t] = {acc_r[s1_frame_r][p].mag[t], acc_r[s1_frame_r][p].pos[t]};
       end

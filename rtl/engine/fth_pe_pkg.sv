@@ -8,9 +8,9 @@ package fth_pe_pkg;
   localparam int unsigned CHUNK_W = CHUNK * LLR_W;
   localparam int unsigned NUM_STAGES = DEC_LOG_N_MAX;  // stored stages 0 to 8
   localparam int unsigned STAGE_W = LOG_N_W;
-  localparam int unsigned FLOP_STAGES = 7;  // stages 0 to 6 on flops
-  localparam int unsigned WIDE_STAGE_LO = 7;
-  localparam int unsigned NUM_WIDE = 2;  // stages 7 and 8 in macros
+  localparam int unsigned FLOP_STAGES = (NUM_STAGES < 7) ? NUM_STAGES : 7;  // flops up to stage 6
+  localparam int unsigned WIDE_STAGE_LO = FLOP_STAGES;
+  localparam int unsigned NUM_WIDE = NUM_STAGES - FLOP_STAGES;  // stages 7 and 8 in macros
   localparam int unsigned CH_CHUNKS = DEC_N_MAX / CHUNK;
   localparam int unsigned CH_CHUNK_W = $clog2(CH_CHUNKS);
   localparam int unsigned BEAT_W = 6;  // beat count of an op, up to 32
@@ -25,7 +25,9 @@ package fth_pe_pkg;
   // BIT MEMORY
   localparam int unsigned LEAF_BITS_W = NODE_MAX;
   localparam int unsigned INFO_CNT_W = $clog2(NODE_MAX + 1);
-  localparam int unsigned BIT_WORDS = 64;  // leaf words per frame, split over two banks
+  // Leaf words per frame, split over two banks. A leaf with splits decides at
+  // least one bit, so a code below N = 64 needs no more than N words.
+  localparam int unsigned BIT_WORDS = (DEC_N_MAX < 64) ? DEC_N_MAX : 64;
   localparam int unsigned BIT_WORD_W = $clog2(BIT_WORDS);
   localparam int unsigned BIT_DATA_W = LIST_SIZE * (LEAF_BITS_W + PATH_W) + INFO_CNT_W + K_W;
 

@@ -135,15 +135,26 @@ module fth_pe_prog
   end
 
   // HEADER
+  // The header goes out as soon as its word is at the head, without waiting
+  // for the word to pop. A short code can put CRC entries in the header's
+  // word, and the CRC unit takes none before the header has started it.
+  logic header_sent_r;  // header of the head word already passed on
+
   always_comb begin
     o_header_valid    = 1'b0;
     o_header_syndrome = '0;
     for (int e = 0; e < PROG_WORD_ENTRIES; e++) begin
       if (is_header[e]) begin
-        o_header_valid    = word_pop;
+        o_header_valid    = word_valid & parsing_r & ~error_r & ~header_sent_r;
         o_header_syndrome = entry[e][DCI_CRC_LEN-1:0];
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || i_stop) header_sent_r <= 1'b0;
+    else if (word_pop) header_sent_r <= 1'b0;
+    else if (o_header_valid) header_sent_r <= 1'b1;
   end
 
   // INSTRUCTION QUEUE
@@ -233,6 +244,10 @@ module fth_pe_prog
 
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) <= QUEUE_DEPTH);
+
+  a_header_word_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      header_sent_r |-> word_valid && parsing_r);
 
   a_word_only_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_push |-> streaming_r);

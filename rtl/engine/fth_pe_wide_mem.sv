@@ -28,13 +28,16 @@ module fth_pe_wide_mem
     input chunk_t [LIST_SIZE-1:0][1:0] i_wr_data
 );
 
-  logic [NUM_WIDE-1:0][LIST_SIZE-1:0][WORD_W-1:0] rdata;
-  logic [NUM_WIDE-1:0][LIST_SIZE-1:0] rvalid;
-  logic [NUM_WIDE-1:0][LIST_SIZE-1:0] corr;
-  logic [NUM_WIDE-1:0][LIST_SIZE-1:0] uncorr;
-  logic [NUM_WIDE-1:0][LIST_SIZE-1:0] read_bank;
-  logic [NUM_WIDE-1:0][LIST_SIZE-1:0] write_bank;
-  logic rd_upper_r;
+  localparam int unsigned BANK_STAGES = (NUM_WIDE > 0) ? NUM_WIDE : 1;
+  localparam int unsigned ROW_W = (BANK_STAGES > 1) ? $clog2(BANK_STAGES) : 1;
+
+  logic [BANK_STAGES-1:0][LIST_SIZE-1:0][WORD_W-1:0] rdata;
+  logic [BANK_STAGES-1:0][LIST_SIZE-1:0] rvalid;
+  logic [BANK_STAGES-1:0][LIST_SIZE-1:0] corr;
+  logic [BANK_STAGES-1:0][LIST_SIZE-1:0] uncorr;
+  logic [BANK_STAGES-1:0][LIST_SIZE-1:0] read_bank;
+  logic [BANK_STAGES-1:0][LIST_SIZE-1:0] write_bank;
+  logic [ROW_W-1:0] rd_row_r;
 
   for (genvar w = 0; w < NUM_WIDE; w++) begin : g_stage
     localparam int unsigned STAGE = WIDE_STAGE_LO + w;
@@ -72,19 +75,35 @@ module fth_pe_wide_mem
     end
   end
 
+  // NO BANKS
+  // A build for codes of N = 128 or less keeps every stage on flops and has no bank.
+  if (NUM_WIDE == 0) begin : g_no_stage
+    logic unused_inputs;
+
+    assign rdata = '0;
+    assign rvalid = '0;
+    assign corr = '0;
+    assign uncorr = '0;
+    assign read_bank = '0;
+    assign write_bank = '0;
+    assign unused_inputs = ^{
+      i_rd_frame, i_rd_slots, i_wr_en, i_wr_frame, i_wr_slots, i_wr_data, read_bank, write_bank
+    };
+  end
+
   logic unused_word;
   assign unused_word = ^{i_rd_word, i_wr_word};
 
   // READ DATA
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rd_upper_r <= 1'b0;
-    else if (i_rd_en) rd_upper_r <= (i_rd_stage == STAGE_W'(WIDE_STAGE_LO + 1));
+    if (!i_rst_n) rd_row_r <= '0;
+    else if (i_rd_en) rd_row_r <= ROW_W'(i_rd_stage - STAGE_W'(WIDE_STAGE_LO));
   end
 
   for (genvar s = 0; s < LIST_SIZE; s++) begin : g_slot
     logic [WORD_W-1:0] word;
 
-    assign word        = rdata[rd_upper_r][s];
+    assign word        = rdata[rd_row_r][s];
     assign o_slot_a[s] = chunk_t'(word[0+:CHUNK_W]);
     assign o_slot_b[s] = chunk_t'(word[CHUNK_W+:CHUNK_W]);
   end
@@ -111,11 +130,11 @@ module fth_pe_wide_mem
 
   a_read_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_en |-> i_rd_stage inside {STAGE_W'(WIDE_STAGE_LO), STAGE_W'(WIDE_STAGE_LO + 1)});
+      i_rd_en |-> i_rd_stage >= STAGE_W'(WIDE_STAGE_LO) && i_rd_stage < STAGE_W'(NUM_STAGES));
 
   a_write_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_en |-> i_wr_stage inside {STAGE_W'(WIDE_STAGE_LO), STAGE_W'(WIDE_STAGE_LO + 1)});
+      i_wr_en |-> i_wr_stage >= STAGE_W'(WIDE_STAGE_LO) && i_wr_stage < STAGE_W'(NUM_STAGES));
 `endif
 
 endmodule

@@ -23,10 +23,9 @@ ENGINE_FLAGS := --binary --timing --assert -O1 -j 2 \
 	--x-assign unique --x-initial unique \
 	+incdir+dv/model +incdir+dv/tb/engine \
 	-CFLAGS -O1 \
-	--Mdir $(ENGINE_BUILD)/obj \
 	-o ../tb_engine
 
-.PHONY: test-engine build-engine
+.PHONY: test-engine build-engine test-engine_proof build-engine_proof
 
 test-engine: $(ENGINE_BIN)
 	$(ENGINE_BIN) +seed=$(ENGINE_SEED) +test=$(ENGINE_TEST) +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2
@@ -35,4 +34,22 @@ build-engine: $(ENGINE_BIN)
 
 $(ENGINE_BIN): $(ENGINE_DEPS)
 	@mkdir -p $(ENGINE_BUILD)
-	$(VERILATOR) $(ENGINE_FLAGS) $(ENGINE_EXTRA_FLAGS) $(ENGINE_DUT_FILES) $(ENGINE_TB) $(ENGINE_EXTRA_SOURCES)
+	$(VERILATOR) $(ENGINE_FLAGS) --Mdir $(ENGINE_BUILD)/obj $(ENGINE_EXTRA_FLAGS) \
+	  $(ENGINE_DUT_FILES) $(ENGINE_TB) $(ENGINE_EXTRA_SOURCES)
+
+# PROOF SIZE
+# List size 4 and N = 16, from the FTH_PROOF_SIZE block of fth_pkg, built apart.
+ENGINE_PROOF_BUILD ?= $(BUILD)/engine_proof
+ENGINE_PROOF_BIN := $(ENGINE_PROOF_BUILD)/tb_engine
+ENGINE_PROOF_TEST ?= all
+ENGINE_PROOF_SOURCES ?= dv/formal/fth_pe_ptr_check.sv dv/formal/fth_pe_ptr_bind.sv
+
+test-engine_proof: $(ENGINE_PROOF_BIN)
+	$(ENGINE_PROOF_BIN) +seed=$(ENGINE_SEED) +test=$(ENGINE_PROOF_TEST) +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2
+
+build-engine_proof: $(ENGINE_PROOF_BIN)
+
+$(ENGINE_PROOF_BIN): $(ENGINE_DEPS) $(ENGINE_PROOF_SOURCES)
+	@mkdir -p $(ENGINE_PROOF_BUILD)
+	$(VERILATOR) $(ENGINE_FLAGS) --Mdir $(ENGINE_PROOF_BUILD)/obj +define+FTH_PROOF_SIZE \
+	  $(ENGINE_DUT_FILES) $(ENGINE_TB) $(ENGINE_PROOF_SOURCES)

@@ -105,7 +105,7 @@ module tb_engine;
     end
 
     for (genvar slot = 0; slot < LIST_SIZE; slot++) begin : g_slot
-      for (genvar stage = 0; stage < 7; stage++) begin : g_stage
+      for (genvar stage = 0; stage < fth_pe_pkg::FLOP_STAGES; stage++) begin : g_stage
         localparam int BIT_W = $clog2(((stage < 3) ? 8 << stage : 64) + 1);
         localparam int CHUNKS = (stage < 3) ? 1 : 1 << (stage - 3);
 
@@ -125,6 +125,9 @@ module tb_engine;
       end
     end
 
+    // The proof size keeps a bit memory bank in one macro column and runs no
+    // memory error test, so it is built without this backdoor.
+`ifndef FTH_PROOF_SIZE
     // Bit memory banks, two macro columns each
     for (genvar bank = 0; bank < 2; bank++) begin : g_bits
       logic [255:0] snapshot[2][32];
@@ -165,10 +168,13 @@ module tb_engine;
         end
       end
     end
+`endif
   end
 
   // CRC entry buffers. Entries below the pending pop are already read.
   for (genvar frame = 0; frame < NUM_FRAMES; frame++) begin : g_backdoor_crc
+    localparam int BIT_W = $clog2(DCI_CRC_LEN + 2);  // value, check flag and parity
+
     assign bus.crc_first[frame] = int'(dut.u_crc.g_buffer[frame].u_buffer.take);
     assign bus.crc_end[frame] = dut.crc_started[frame] ?
         int'(dut.u_crc.g_buffer[frame].u_buffer.count_r) : 0;
@@ -177,7 +183,7 @@ module tb_engine;
       if (bus.backdoor_op == BACKDOOR_CRC && bus.backdoor_frame == frame) begin
         for (int i = 0; i < bus.backdoor_count; i++) begin
           dut.u_crc.g_buffer[frame].u_buffer.flip_bit(6'(bus.backdoor_addr),
-                                                      5'(bus.backdoor_bits[i]));
+                                                      BIT_W'(bus.backdoor_bits[i]));
         end
         bus.backdoor_hits++;
       end
@@ -185,7 +191,7 @@ module tb_engine;
   end
 
   // Stage 7 and 8 banks, one per slot, shared by both frames
-  for (genvar wide = 0; wide < 2; wide++) begin : g_backdoor_wide
+  for (genvar wide = 0; wide < fth_pe_pkg::NUM_WIDE; wide++) begin : g_backdoor_wide
     for (genvar slot = 0; slot < LIST_SIZE; slot++) begin : g_slot
       always @(bus.backdoor_request) begin
         if (bus.backdoor_op == BACKDOOR_WIDE && bus.backdoor_stage == 7 + wide &&

@@ -1062,19 +1062,24 @@ package tb_engine_pkg;
       return rx;
     endfunction
 
+    // RNTIs that agree in the masked bits give the same mask, so the list
+    // differs there.
     function void distinct_rntis(bit [15:0] avoid, output bit [15:0] list[MAX_RNTIS]);
+      bit [15:0] masked;
+      masked = 16'((1 << DCI_MASK_LEN) - 1);
       for (int r = 0; r < MAX_RNTIS; r++) begin
         bit fresh;
         do begin
           list[r] = 16'(rng.next());
-          fresh   = list[r] != avoid;
-          for (int q = 0; q < r; q++) if (list[q] == list[r]) fresh = 1'b0;
+          fresh   = (list[r] & masked) != (avoid & masked);
+          for (int q = 0; q < r; q++) if ((list[q] & masked) == (list[r] & masked)) fresh = 1'b0;
         end while (!fresh);
       end
     endfunction
 
-    // New hypothesis with a random payload, the sent RNTI at a random enabled index
-    function tb_hyp make_hyp(string label, int al, int a);
+    // New hypothesis with a random payload, the sent RNTI at a random enabled
+    // index. E follows the level unless given.
+    function tb_hyp make_hyp(string label, int al, int a, int e = 0);
       tb_hyp h;
       bit coded[];
       int index;
@@ -1086,8 +1091,8 @@ package tb_engine_pkg;
       h.cand = h.id % MAX_CANDS;
       h.bank = (h.id / MAX_CANDS) % NUM_BANKS;
       h.al = al;
-      h.code = new(1'b1, a, E_PER_CCE * al);
-      if (!h.code.legal) $fatal(1, "tb_engine: A %0d at AL %0d is not legal", a, al);
+      h.code = new(1'b1, a, (e > 0) ? e : E_PER_CCE * al);
+      if (!h.code.legal) $fatal(1, "tb_engine: A %0d at AL %0d, E %0d is not legal", a, al, e);
       h.payload = new[a];
       foreach (h.payload[j]) h.payload[j] = rng.next() % 2 == 1;
       h.rnti_sent = 16'(rng.next());
@@ -1096,14 +1101,14 @@ package tb_engine_pkg;
       h.rnti[index] = h.rnti_sent;
       h.rnti_en = MAX_RNTIS'(rng.next()) | (MAX_RNTIS'(1) << index);
       h.threshold = PM_MAX;
-      fth_encoder::encode_dci(h.payload, h.rnti_sent, al, coded);
+      fth_encoder::encode_dci_e(h.payload, h.rnti_sent, h.code.e, coded);
       h.rx = clean_llrs(coded);
       return h;
     endfunction
 
     function void set_noise(tb_hyp h, real snr_db);
       bit coded[];
-      fth_encoder::encode_dci(h.payload, h.rnti_sent, h.al, coded);
+      fth_encoder::encode_dci_e(h.payload, h.rnti_sent, h.code.e, coded);
       h.rx = noisy_llrs(coded, snr_db);
     endfunction
 

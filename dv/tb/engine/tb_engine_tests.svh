@@ -9,6 +9,7 @@ class tb_engine_tests;
   localparam int RANDOM_SIZES = 3;  // per level, beside the size-class ends
   localparam int LATENCY_A[4] = '{140, 140, 100, 140};
   localparam int LATENCY_AL[4] = '{8, 16, 4, 4};
+  localparam int STOP_TRIES = (DEC_N_MAX < 64) ? 400 : 50;  // early stops are rare at N = 16
 
   function new(tb_engine_env env);
     this.env = env;
@@ -70,8 +71,9 @@ class tb_engine_tests;
       repeat (3) begin
         tb_hyp h;
         int position;
-        h = env.make_hyp("single_flip", AL_LIST[i],
-                         env.rng.range(DCI_A_MIN, (AL_LIST[i] == 1) ? 84 : DCI_A_MAX));
+        int a_max;
+        a_max = (AL_LIST[i] == 1 && DCI_A_MAX > 84) ? 84 : DCI_A_MAX;
+        h = env.make_hyp("single_flip", AL_LIST[i], env.rng.range(DCI_A_MIN, a_max));
         position = env.rng.range(0, h.rx.size() - 1);
         h.rx[position] = -h.rx[position];
         h.label = $sformatf("single_flip at %0d", position);
@@ -142,9 +144,20 @@ class tb_engine_tests;
       env.size_classes(AL_LIST[i], sizes);
       for (int n = 0; n < 2; n++) begin
         tb_hyp h;
+`ifdef FTH_PROOF_SIZE
+        int first_id;
+        first_id = env.next_id;
+`endif
         // One wrong RNTI enabled, redrawn until the model stops before the last leaf
-        for (int tries = 0; tries < 50; tries++) begin
+        for (int tries = 0; tries < STOP_TRIES; tries++) begin
+`ifdef FTH_PROOF_SIZE
+          // At N = 16 one size class holds every A, and its ends rarely stop
+          // early. Redraws reuse one id, because ids name the LLR store.
+          env.next_id = first_id;
+          h = env.make_hyp("early_stop", AL_LIST[i], env.rng.range(DCI_A_MIN, DCI_A_MAX));
+`else
           h = env.make_hyp("early_stop", AL_LIST[i], sizes[env.rng.range(0, sizes.size()-1)]);
+`endif
           env.distinct_rntis(h.rnti_sent, h.rnti);
           h.rnti_en = MAX_RNTIS'(1) << env.rng.range(0, MAX_RNTIS - 1);
           if (n == 1) env.set_noise(h, 1.0);
@@ -185,7 +198,12 @@ class tb_engine_tests;
       for (int tries = 0; tries < 40 && made < 2; tries++) begin
         tb_hyp h;
         h = env.make_hyp("threshold", AL_LIST[i], sizes[env.rng.range(0, sizes.size()-1)]);
+`ifdef FTH_PROOF_SIZE
+        // Repetition gains up to 20 dB at N = 16, so the noise grows with E.
+        env.set_noise(h, -10.0 * $log10(real'(h.code.e) / real'(h.code.n)));
+`else
         env.set_noise(h, 0.0);
+`endif
         env.predict(h);
         if (h.expected.code != HYP_DETECTED || h.expected.metric == 0) continue;
 
@@ -258,6 +276,23 @@ class tb_engine_tests;
     finish("two_frames");
   endtask
 
+`ifdef FTH_PROOF_SIZE
+  // CODES OF E = N, NOT RATE MATCHED
+  task run_unmatched();
+    start("unmatched");
+    for (int a = DCI_A_MIN; a <= DCI_A_MAX; a++) begin
+      for (int n = 0; n < 4; n++) begin
+        tb_hyp h;
+        h = env.make_hyp("unmatched", 1, a, DEC_N_MAX);
+        if (n >= 2) env.set_noise(h, real'(env.rng.range(0, 60)) / 10.0);
+        env.queue_hyp(h);
+      end
+    end
+    finish("unmatched");
+    $display("tb_engine: test unmatched expected outcomes:%0s", outcome_counts());
+  endtask
+`endif
+
   // DISPATCH TO RESULT ON AN IDLE ENGINE
   task run_latency();
     start("latency");
@@ -299,11 +334,28 @@ class tb_engine_tests;
       "mem_error": run_mem_error();
       "prog_error": run_prog_error();
       "restart": run_restart();
+`ifdef FTH_PROOF_SIZE
+      "unmatched": run_unmatched();
+`endif
       default: $fatal(1, "tb_engine: no test named %0s", name);
     endcase
   endtask
 
   task run_all();
+`ifdef FTH_PROOF_SIZE
+    // The latency, flush, restart and memory error tests are timed and placed for
+    // codes of N = 512, and the memory backdoors follow the shipped layout.
+    run("noiseless");
+    run("noisy");
+    run("single_flip");
+    run("zero_llr");
+    run("pair_split");
+    run("early_stop");
+    run("threshold");
+    run("two_frames");
+    run("prog_error");
+    run("unmatched");
+`else
     run("noiseless");
     run("noisy");
     run("single_flip");
@@ -317,5 +369,6 @@ class tb_engine_tests;
     run("mem_error");
     run("prog_error");
     run("restart");
+`endif
   endtask
 endclass
