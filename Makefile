@@ -13,7 +13,7 @@ export TMPDIR ?= /tmp
 
 # UNIT TESTBENCHES
 # Each dv/tb/<name>/<name>.mk provides the target test-<name>.
-TESTS := mem vectors model frz llr csr dma srch_model path crc engine srch enc rm ras top_main top_reset
+TESTS := mem vectors model model_proof frz llr csr dma srch_model path path_proof crc crc_proof engine engine_proof srch enc rm ras top_main top_reset
 # Tests that fail today. They run after the others and report, and README
 # lists them.
 KNOWN_FAIL :=
@@ -48,23 +48,28 @@ BUILDS := fth_ram_sp:rtl/fth_mem.f \
           fth_rm:rtl/fth_rm.f \
           fth_ras:rtl/fth_ras.f \
           fth_top:rtl/fth_top.f
+# Builds at the proof size of fth_pkg (list size 4, N = 16), top:file list:proof
+PROOF_BUILDS := fth_path:rtl/fth_path_crc.f:proof \
+                fth_crc:rtl/fth_path_crc.f:proof \
+                fth_pe:rtl/fth_engine.f:proof
 
-.PHONY: all lint test elab vectors cycles mutants mutants-draw clean
+.PHONY: all lint test elab vectors cycles mutants mutants-draw formal clean
 
 all: lint test elab
 
 # LINT
 lint:
 	@mkdir -p $(BUILD)/lint
-	@fail=0; for b in $(BUILDS); do top=$${b%%:*}; list=$${b#*:}; \
-	  if [ ! -f $$list ]; then echo "lint: $$top: missing $$list"; fail=1; continue; fi; \
-	  if $(VERILATOR) --lint-only -Wall -Wno-MULTITOP --top-module $$top -f dv/lint/verilator.vlt.f \
-	       -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$top.verilator.log 2>&1; \
-	  then echo "lint: $$top: verilator clean"; \
-	  else echo "lint: $$top: verilator FAILED"; cat $(BUILD)/lint/$$top.verilator.log; fail=1; fi; \
-	  if $(SLANG) --quiet --top $$top -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$top.slang.log 2>&1; \
-	  then echo "lint: $$top: slang clean"; \
-	  else echo "lint: $$top: slang FAILED"; cat $(BUILD)/lint/$$top.slang.log; fail=1; fi; \
+	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS); do IFS=: read -r top list size <<< "$$b"; \
+	  name=$$top$${size:+_$$size}; defines=$${size:+-DFTH_PROOF_SIZE}; \
+	  if [ ! -f $$list ]; then echo "lint: $$name: missing $$list"; fail=1; continue; fi; \
+	  if $(VERILATOR) --lint-only -Wall -Wno-MULTITOP $$defines --top-module $$top -f dv/lint/verilator.vlt.f \
+	       -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.verilator.log 2>&1; \
+	  then echo "lint: $$name: verilator clean"; \
+	  else echo "lint: $$name: verilator FAILED"; cat $(BUILD)/lint/$$name.verilator.log; fail=1; fi; \
+	  if $(SLANG) --quiet $$defines --top $$top -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.slang.log 2>&1; \
+	  then echo "lint: $$name: slang clean"; \
+	  else echo "lint: $$name: slang FAILED"; cat $(BUILD)/lint/$$name.slang.log; fail=1; fi; \
 	done; exit $$fail
 
 # TESTS
@@ -106,11 +111,12 @@ run-%:
 elab:
 	@mkdir -p $(BUILD)/elab
 	@test -d $(FLOW_HOME)/platforms/asap7/lib/NLDM || { echo "elab: ASAP7 platform not found at $(FLOW_HOME)"; exit 1; }
-	@fail=0; for b in $(BUILDS); do top=$${b%%:*}; list=$${b#*:}; \
-	  if TOP=$$top LIST=$$list LIBDIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
-	       $(YOSYS) -q -c syn/elab.tcl > $(BUILD)/elab/$$top.log 2>&1; \
-	  then echo "elab: $$top: clean"; \
-	  else echo "elab: $$top: FAILED"; tail -n 40 $(BUILD)/elab/$$top.log; fail=1; fi; \
+	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS); do IFS=: read -r top list size <<< "$$b"; \
+	  name=$$top$${size:+_$$size}; \
+	  if TOP=$$top LIST=$$list DEFINES="$${size:+-D FTH_PROOF_SIZE}" LIBDIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	       $(YOSYS) -q -c syn/elab.tcl > $(BUILD)/elab/$$name.log 2>&1; \
+	  then echo "elab: $$name: clean"; \
+	  else echo "elab: $$name: FAILED"; tail -n 40 $(BUILD)/elab/$$name.log; fail=1; fi; \
 	done; exit $$fail
 
 # OUTSIDE CI
@@ -126,11 +132,45 @@ cycles:
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants
 
+# FORMAL
+# Pointer safety at the proof size. Each sby project has one task per
+# property group and a cover task, and the same properties then run as SVA in
+# a random Verilator testbench. Tasks run one at a time, because sby -j stalls
+# the remaining tasks once one of them fails.
+FORMAL_PROJECTS := ptr frame
+FORMAL_TASKS := owner free read count cover
+FORMAL_SVA_SOURCES := rtl/pkg/fth_pkg.sv rtl/engine/fth_pe_pkg.sv rtl/engine/fth_pe_ptr.sv \
+	dv/formal/fth_pe_ptr_check.sv dv/formal/fth_pe_ptr_bind.sv dv/formal/fth_pe_ptr_env.sv \
+	dv/formal/tb_pe_ptr.sv
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for p in $(FORMAL_PROJECTS); do \
+	  for t in $(FORMAL_TASKS); do \
+	    dir=$(BUILD)/formal/$${p}_$$t; rm -rf $$dir; \
+	    timeout 300 sby -f -d $$dir dv/formal/$$p.sby $$t > $$dir.log 2>&1; \
+	    status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	    if [ "$$status" = PASS ]; then \
+	      if [ $$t = cover ]; then echo "formal: $${p}_$$t: PASS, every cover reached"; \
+	      else echo "formal: $${p}_$$t: PASS, proved by k-induction"; fi; \
+	    else echo "formal: $${p}_$$t: FAILED ($${status:-no status})"; \
+	      grep -E "summary|ERROR" $$dir/logfile.txt 2>/dev/null | tail -n 20; fail=1; fi; \
+	  done; \
+	done; [ $$fail -eq 0 ]
+	@$(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_pe_ptr --timescale 1ns/1ps \
+	  +define+FTH_PROOF_SIZE -CFLAGS -O1 --Mdir $(BUILD)/formal/sva -o tb_pe_ptr $(FORMAL_SVA_SOURCES) \
+	  > $(BUILD)/formal/sva_build.log 2>&1 || { echo "formal: SVA build failed"; tail -n 30 $(BUILD)/formal/sva_build.log; exit 1; }
+	@$(BUILD)/formal/sva/tb_pe_ptr +seed=1 > $(BUILD)/formal/sva.log 2>&1; rc=$$?; \
+	grep "^tb_pe_ptr:" $(BUILD)/formal/sva.log; \
+	if [ $$rc -eq 0 ] && grep -qx PASS $(BUILD)/formal/sva.log && ! grep -q "%Error" $(BUILD)/formal/sva.log; \
+	then echo "formal: SVA run passed"; \
+	else echo "formal: SVA run FAILED"; grep -m 10 "%Error" $(BUILD)/formal/sva.log; tail -n 5 $(BUILD)/formal/sva.log; exit 1; fi
+
 clean:
 	rm -rf $(BUILD)
 
 # CI: the README's test command
-ci: lint test elab mutants-ci
+ci: lint test elab mutants-ci formal
 
 mutants-ci:
 	bash dv/mutants/run.sh $(BUILD)/mutants ci

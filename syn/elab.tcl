@@ -2,11 +2,12 @@
 set top $::env(TOP)
 set list $::env(LIST)
 set libdir $::env(LIBDIR)
+set defines [expr {[info exists ::env(DEFINES)] ? $::env(DEFINES) : ""}]
 
 foreach lib [glob $libdir/fakeram*.lib $libdir/fakeregfile*.lib] {
   yosys read_liberty -lib $lib
 }
-yosys read_slang -f $list --top $top
+yosys read_slang {*}$defines -f $list --top $top
 yosys hierarchy -check -top $top
 yosys proc
 yosys flatten

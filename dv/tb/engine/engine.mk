@@ -42,7 +42,8 @@ $(ENGINE_BIN): $(ENGINE_DEPS)
 ENGINE_PROOF_BUILD ?= $(BUILD)/engine_proof
 ENGINE_PROOF_BIN := $(ENGINE_PROOF_BUILD)/tb_engine
 ENGINE_PROOF_TEST ?= all
-ENGINE_PROOF_SOURCES ?= dv/formal/fth_pe_ptr_check.sv dv/formal/fth_pe_ptr_bind.sv
+ENGINE_PROOF_SOURCES ?= dv/formal/fth_pe_ptr_check.sv dv/formal/fth_pe_ptr_bind.sv \
+	dv/formal/fth_pe_beat_check.sv dv/formal/fth_pe_frame_bind.sv
 
 test-engine_proof: $(ENGINE_PROOF_BIN)
 	$(ENGINE_PROOF_BIN) +seed=$(ENGINE_SEED) +test=$(ENGINE_PROOF_TEST) +verilator+seed+$(ENGINE_SEED) +verilator+rand+reset+2
