@@ -91,7 +91,9 @@ rule that matches, in this order, and otherwise it is split into two children:
    (SPC).
 
 REP_MAX, R1_MAX and SPC_MAX are 32. A size-2 node with one information bit is
-therefore a REP node.
+therefore a REP node. The root is never a leaf, because the engine takes a
+leaf's LLRs from the F or G that produces it. No code of the shipped sizes has
+a root that a rule would match.
 
 Path metrics and list rules
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2914,6 +2916,103 @@ such as its split loop, so the empty-queue count is an upper bound. The wait
 before the first instruction includes the channel LLR load and, on a busy
 engine, the older frame's turn.
 
+
+Proof size
+----------
+
+The pointer-safety proof and the proof-size testbenches run the decoder at
+list size 4 with N = 16. These sizes are set in one place, the
+``FTH_PROOF_SIZE`` block at the head of ``fth_pkg``. A build selects it with
+the define (``+define+FTH_PROOF_SIZE`` for Verilator, ``-D FTH_PROOF_SIZE``
+for slang and ``read_slang``). Without the define the package gives the
+shipped values, and no shipped build sets it.
+
+=============  =======  ==========
+constant       shipped  proof size
+=============  =======  ==========
+LIST_SIZE      8        4
+PATH_W         3        2
+DEC_LOG_N_MAX  9        4
+DEC_N_MAX      512      16
+DCI_A_MIN      12       1
+DCI_A_MAX      140      10
+DCI_CRC_LEN    24       6
+DCI_K_MAX      164      16
+DCI_MASK_LEN   16       6
+=============  =======  ==========
+
+Every other constant keeps its shipped value. NODE_MAX, REP_MAX, R1_MAX and
+SPC_MAX stay at 32, which no node of a code of N = 16 reaches, and the
+program entry formats are unchanged.
+
+Codes
+~~~~~
+
+A 24-bit CRC does not fit in a code of 16 bits, so the proof size uses the
+CRC6 generator of ``fth_tables_pkg``, and K = A + 6. The standard has no rule
+below N = 32, so we build these codes as follows.
+
+- The mother code size follows the clause of TS 38.212 (section 5.3.1) with
+  n_max = 4, without its lower bound of N = 32.
+- The information set is the K most reliable positions below 16 in the
+  polar sequence.
+- The CRC runs over six ones followed by the payload. All six parity bits are
+  masked, and ``p_m`` is XORed with RNTI bit ``5 - m``, which is the shipped
+  bit order applied to the low six RNTI bits.
+- The input interleaver comes from the K = 164 pattern as usual and is the
+  identity for K of 16 or less.
+- E is either 16, with the mother code sent in natural order, or 108 x AL as
+  in the shipped set. In the second case coded bit ``k`` repeats mother-code
+  bit ``k mod 16``, because the sub-block interleaver needs at least 32 bits.
+
+Units at this size
+~~~~~~~~~~~~~~~~~~
+
+fth_path needs no change. Its sorter is built from LIST_SIZE, so at L = 4
+stage 1 forms 8 candidate metrics and 28 pairwise compares, and a leaf takes
+at most 3 splits. In fth_crc the unmasked and masked checks work on
+full-width vectors with a constant mask, because at the proof size there are
+no unmasked parity bits and a slice of them would be empty. The parity index
+of a check entry is taken from the low ``$clog2(DCI_CRC_LEN)`` bits of its
+value, and the entry buffer keeps its 36 entries.
+
+fth_pe takes its sizes from ``fth_pe_pkg``, which derives them from
+``fth_pkg``, so the engine has no switch of its own.
+
+==========================  ===================  ====================
+item                        shipped              proof size
+==========================  ===================  ====================
+stored stages               0 to 8               0 to 3
+stages on parity flops      0 to 6               0 to 3
+stage 7 and 8 banks         16 macros            none
+channel memory per frame    64 chunks            2 chunks, one beat
+processing elements         64 (8 paths x 8)     32 (4 paths x 8)
+bit memory words per frame  64                   16
+scrub wait after reset      32 cycles            8 cycles
+==========================  ===================  ====================
+
+The root of a code of N = 16 is stage 4, so every F, G or GC reads its
+operands from flops or from the channel memory and takes a single beat.
+``fth_pe_wide_mem`` keeps its shipped hierarchy but builds no bank and drives
+its outputs to zero. The bit memory holds one word per leaf with splits, and
+such a leaf decides at least one bit, so 16 words always suffice.
+
+Two details of the engine only show at this size, and both are handled in
+the shipped RTL as well.
+
+- The running list of least reliable positions holds L keys, and the merge
+  takes eight. Below L = 8 the missing keys are filled with the largest
+  value before the merge.
+- The first leaf can lie right below the root, so its CRC entries may share
+  a program word with the header. ``fth_pe_prog`` therefore passes the header
+  on as soon as its word reaches the head of the word queue, and the word
+  itself waits until fth_crc has been started and takes its entries. At the
+  shipped size the header word never holds a CRC entry, and the header leaves
+  in the same cycle as before.
+
+A code of N = 16 never uses the stage 7 and 8 banks, a multi-beat operation
+or the second half of a macro word, so neither the proof nor the simulation at
+this size covers them.
 
 Synthesis
 ---------

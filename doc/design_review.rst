@@ -75,8 +75,10 @@ First review
      - The lowest-index path sharing a slot keeps it, and the other k - 1
        allocate.
      - Pointer and slot SVA in fth_pe, ``tb_engine`` test ``pair_split``
-       and ``tb_path`` all-pairs case; the proof at L = 4 and N = 16 is not
-       yet written.
+       and ``tb_path`` all-pairs case; ``make formal`` proves slot
+       ownership, free-list sufficiency and no read of a released slot at
+       L = 4 and N = 16 by k-induction, and ``engine_proof`` runs the same
+       properties as SVA on real decodes: pass.
    * - 8
      - A hypothesis on a busy engine's second frame takes about 1,300
        cycles, and sibling loads queue on one bank port.

@@ -638,49 +638,279 @@ Each unit that is hard to reach from the top level has its own testbench in
 ``dv/tb/<unit>``, run by ``make test-<unit>``. Expected values come from the
 reference model or from the specification's rules coded in the testbench.
 
-=======  =====================================================================
-test     what it checks
-=======  =====================================================================
-mem      SECDED and parity wrappers at every macro tiling used, backdoor
-         single and double flips, the scrub after reset and after a reset in
-         traffic
-vectors  the model's encoder against every DCI and UCI vector
-model    the model's decoder on every noiseless DCI vector, and the CRC order
-         property of every legal code
-frz      every legal DCI program against the model, slot reuse, supply to
-         four engines, store errors, encode masks of every code size and
-         mode, the PC boundaries, random legal encode codes against the
-         model, decode and encode requests meeting, answer buffer errors,
-         reset during masks
-llr      rate recovery of every legal K against the model, sequence rules,
-         malformed candidates, ingest rate, bank errors
-path     split selection, tie-break, saturation and SPC rules
-crc      syndromes, RNTI masks, flags and the final choice, a flipped bit in
-         a queued entry (error at its update, HYP_MEM_ERROR finals) and in a
-         free slot (no effect)
-engine   noiseless and noisy frames, equal metrics, all-pairs splits, early
-         stop, threshold, two frames, latency, flush (a result waiting behind
-         the other frame's among them), memory and program
-         errors (a flipped CRC entry among them), restarts at every point of
-         a frame with the program uses checked, all against the model
-csr      register access, reset values, interrupt coalescing, the error
-         log, every counter with its sums and saturation, fth_top_cnt alone
-dma      prefetch, 4 KB splits, eight reads, status ring full, failed status
-         writes, reset in traffic
-srch     validation, expansion, dispatch order, records, ranking, duplicates,
-         deadline, abort, early termination, requeued results with their
-         program uses, a host abort in the cycle of a dispatch
-enc      CRC, parity-check bits and codewords of every N against the model,
-         illegal edges, AXI, payload and mask errors, aborts at every stage,
-         payload ECC flips, reset in traffic, the core's rate
-rm       every UCI vector, every N and mode, the E boundaries, failed
-         headers, aborts before, in and after a frame, codeword and frame
-         buffer flips, reset in mid-frame, the coded-bit rate
-ras      scrub length, watchdog expiry against the register formula, both
-         frames expiring, quarantine, the last working engine, re-enable,
-         GOOD_CLEAR, a restart that ends while a result is held, random
-         traffic against a cycle model
-=======  =====================================================================
+============  =====================================================================
+test          what it checks
+============  =====================================================================
+mem           SECDED and parity wrappers at every macro tiling used, backdoor
+              single and double flips, the scrub after reset and after a reset in
+              traffic
+vectors       the model's encoder against every DCI and UCI vector
+model         the model's decoder on every noiseless DCI vector, and the CRC order
+              property of every legal code
+model_proof   codes of N = 16 against a separate encoder, and the model's list
+              decoder against an exhaustive maximum-likelihood decoder
+frz           every legal DCI program against the model, slot reuse, supply to
+              four engines, store errors, encode masks of every code size and
+              mode, the PC boundaries, random legal encode codes against the
+              model, decode and encode requests meeting, answer buffer errors,
+              reset during masks
+llr           rate recovery of every legal K against the model, sequence rules,
+              malformed candidates, ingest rate, bank errors
+path          split selection, tie-break, saturation and SPC rules
+path_proof    the same at the proof size, and 70 codes of N = 16 decoded leaf by
+              leaf against the testbench's own list decoder (every noiseless code
+              at metric 0, split counts from the node and list rules)
+crc           syndromes, RNTI masks, flags and the final choice, a flipped bit in
+              a queued entry (error at its update, HYP_MEM_ERROR finals) and in a
+              free slot (no effect)
+crc_proof     the same at the proof size, and 17 CRC6 code cases of N = 16:
+              detection on path 0 and on another path, threshold, CRC failure at
+              the last leaf and early stop
+engine        noiseless and noisy frames, equal metrics, all-pairs splits, early
+              stop, threshold, two frames, latency, flush (a result waiting behind
+              the other frame's among them), memory and program
+              errors (a flipped CRC entry among them), restarts at every point of
+              a frame with the program uses checked, all against the model
+engine_proof  the same tests at the proof size except latency, flush, restart
+              and memory errors, plus codes sent with E = 16, all against the
+              model, with the pointer-safety checkers bound
+csr           register access, reset values, interrupt coalescing, the error
+              log, every counter with its sums and saturation, fth_top_cnt alone
+dma           prefetch, 4 KB splits, eight reads, status ring full, failed status
+              writes, reset in traffic
+srch          validation, expansion, dispatch order, records, ranking, duplicates,
+              deadline, abort, early termination, requeued results with their
+              program uses, a host abort in the cycle of a dispatch
+enc           CRC, parity-check bits and codewords of every N against the model,
+              illegal edges, AXI, payload and mask errors, aborts at every stage,
+              payload ECC flips, reset in traffic, the core's rate
+rm            every UCI vector, every N and mode, the E boundaries, failed
+              headers, aborts before, in and after a frame, codeword and frame
+              buffer flips, reset in mid-frame, the coded-bit rate
+ras           scrub length, watchdog expiry against the register formula, both
+              frames expiring, quarantine, the last working engine, re-enable,
+              GOOD_CLEAR, a restart that ends while a result is held, random
+              traffic against a cycle model
+============  =====================================================================
+
+The ``_proof`` tests build their testbench a second time with
+``FTH_PROOF_SIZE`` (list size 4, N = 16, see ``design.rst``, Proof size), in
+a build folder of their own. Their codes come from the compiler rules of that
+size, and every noiseless code must be detected with its payload at metric 0.
+
+- ``engine_proof`` passes all 312 checks at seeds 1 to 10. Its latency, flush,
+  restart and memory error tests are not run at this size, because their
+  timing points and backdoors follow codes of N = 512 and the shipped
+  memories.
+- ``model_proof`` checks 200 codewords at E of 16, 108 and 1,728 against an
+  encoder built from the polar sequence, a CRC by polynomial division and the
+  generator matrix, and 300 noiseless frames. For 1,440 noisy frames at
+  -2 to 10 dB per mother-code bit, a winner's metric must equal the metric of
+  its own word and never exceed that word's maximum-likelihood score, and from
+  8 dB on the list decoder must return the maximum-likelihood word. Seeds 1 to
+  9 pass, and the list decoder never returned a word worse than the
+  maximum-likelihood word.
+- ``model_proof`` checks agreement with maximum likelihood and the
+  compiler's split counts, not the list rules against a second
+  implementation. Those rules are pinned by the comparison of ``engine_proof``
+  with the model.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys project of ``dv/formal`` and then the
+same properties as concurrent SVA in Verilator. It is part of ``make ci``.
+
+Pointer-safety proof
+~~~~~~~~~~~~~~~~~~~~
+
+The lazy copy of the stage memories rests on ``fth_pe_ptr``. It holds the
+pointer table of a frame, a reference count per slot and stage, and the live
+mask. The free list of a stage is the set of slots whose count is zero. When
+several live paths share a slot and an F, G or GC writes that stage, the
+lowest-index sharer keeps the slot and the others take free slots in
+ascending order. We prove with SymbiYosys that this never gives a slot two
+owners, never runs out of free slots and never lets a path read a released
+slot, and we run the same properties as SVA in Verilator.
+
+The proof runs at the proof size set by ``FTH_PROOF_SIZE`` in ``fth_pkg``:
+list size 4, N = 16, slot indices of 2 bits and counts of 3 bits. Stages 0 to
+3 are stored and the root at stage 4 is the channel memory, so every F, G or
+GC is a single beat with a flop source and destination.
+
+Harnesses
+^^^^^^^^^
+
+We prove the properties on two closed units. Both read the RTL with
+``read_slang``, and ``fth_pe_ptr_check`` is bound into ``fth_pe_ptr`` in
+each.
+
+- ``fth_pe_ptr_env`` is the pointer unit alone. Beats, leaf ends and frame
+  starts come in any order that the input rules below allow. It forms read
+  masks from the current table in the grant cycle and writes the allocated
+  slots one cycle later, as the beat pipeline does.
+- ``fth_pe_frame_env`` adds the real ``fth_pe_seq``, wired as in
+  ``fth_pe_frame``. Allocation, the beat's source and destination slots and
+  the leaf end then come from the sequencer, and only the PE cycle and the
+  drained and settled flags of ``fth_pe_core`` are modelled. It also
+  instantiates ``fth_pe_beat_check``, which follows each path's slot through
+  the beat.
+
+Properties
+^^^^^^^^^^
+
+Each property is written twice in the checker. With ``FORMAL`` defined it is
+a clocked assertion of one boolean expression, which is the form that the
+formal front end accepts. Otherwise it is a concurrent assertion with an
+implication and a message.
+
+=======================  =====  ==============================================
+property                 group  holds when
+=======================  =====  ==============================================
+a_alloc_from_free        owner  every path that moves at an allocation takes a
+                                slot whose count was zero
+a_alloc_keeper           owner  a live path with no lower live sharer keeps
+                                its slot
+a_alloc_distinct         owner  no two live paths name the same slot after an
+                                allocation
+a_write_owned            owner  every slot written in a PE cycle has exactly
+                                one reference
+a_write_own_slot         owner  each path writes the slot that its pointer
+                                names (frame slice only)
+a_free_suffices          free   the free slots of the stage are at least as
+                                many as the paths that must move
+a_alloc_ascending        free   the n-th moving path takes the n-th free slot
+a_read_referenced        read   no slot read by a beat has a count of zero
+a_live_referenced        read   every pointer of a live path names a slot with
+                                a non-zero count
+a_read_own_slot          read   each path reads the slot that its pointer
+                                names (frame slice only)
+a_count_exact            count  every count equals the number of live paths
+                                whose pointer at that stage names the slot
+=======================  =====  ==============================================
+
+The frame slice also proves two facts of the sequencer at this size, which
+its induction needs: the beat counter stays at zero (``a_single_beat``) and a
+busy frame has a root stage of 4 (``a_root_stage``).
+
+Input rules
+^^^^^^^^^^^
+
+The assumptions are what the rest of the engine guarantees. Where the unit
+that drives an input asserts the rule itself, its assertion is named.
+
+- Reset is asserted in the first cycle.
+- A leaf end gives a live mask that is a non-empty prefix (paths 0 to n - 1),
+  as the sorter produces (``a_live_prefix`` in ``fth_path``).
+- Every survivor of a leaf end names a path that was live at the node start
+  (``a_ancestor_live`` in ``fth_path``).
+- In the unit harness, an allocation, a leaf end and a frame start never
+  meet in one cycle (``a_one_update`` in ``fth_pe_ptr``), the allocated stage
+  is 0 to 3, and neither a leaf end nor a frame start comes while a write is
+  in flight. In the frame slice these follow from the sequencer and are not
+  assumed.
+- In the frame slice, an F, G or GC names a stage of 1 to 4 and a dispatch
+  has ``n_log`` = 4, which every legal code of the proof size meets. A
+  dispatch comes only to an idle frame (``a_start_idle``), and the beat and
+  node grants come only with their requests (``a_grant_requested``,
+  ``a_node_grant_requested``, all in ``fth_pe_seq``).
+
+Depth and run time
+^^^^^^^^^^^^^^^^^^
+
+Every group is a full proof by k-induction (sby ``prove`` mode). Induction
+closes at k = 2 in both harnesses, and the projects run with depth 4. The
+owner, free and read groups each carry ``a_count_exact`` as well. Without it
+their induction fails, because the counts of a stage that no update touches
+could be wrong for any number of cycles.
+
+A cover task in each project reaches five cases: all four live paths on one
+slot at an allocation, two paths on every used slot, a count falling
+to zero, an allocation that takes a slot released earlier, and an allocation
+of a stage whose previous write is still in its PE cycle, which the
+sequencer allows only for the op after a rate-0 leaf. They are reached at
+steps 3 to 7 in the unit harness and 6 to 12 in the frame slice.
+
+``make formal`` runs the 10 sby tasks one after the other, each with a limit
+of 300 seconds, then builds and runs ``tb_pe_ptr``. The whole target takes
+30 to 50 seconds on two cores, and no task takes more than 5 seconds. It
+fails unless every task reports PASS, so a failed, undecided or timed-out
+proof fails the target.
+
+Simulation
+^^^^^^^^^^
+
+``tb_pe_ptr`` drives the unit harness for 200,000 cycles with random legal
+inputs, including occasional resets, and the concurrent form of every
+property of ``fth_pe_ptr_check`` is checked on every cycle. At seed 1 there
+are 122,542 allocations. Of these, 25,678 have paths that move, 643 have two
+paths on every used slot and 6,782 have all four paths on one slot. There are
+91,710 checked reads and 122,534 checked writes. The testbench fails if
+either sharing case, reads or writes are not reached.
+
+The proof-size engine testbench (``make test-engine_proof``) binds
+``fth_pe_ptr_check`` into the pointer units of both frames and
+``fth_pe_beat_check`` into both ``fth_pe_frame`` instances, so the same
+properties are checked on real decodes of 16-bit codes. With both checkers
+bound, all 312 checks of that testbench pass at seed 1 and no property
+fails.
+
+Planted faults
+^^^^^^^^^^^^^^
+
+We applied each fault below to a copy of the RTL. Every group ran alone as a
+bounded check of 12 steps in the unit harness and 16 steps in the frame
+slice, without the count invariant in the other groups. The concurrent form
+ran in ``tb_pe_ptr`` for the faults in ``fth_pe_ptr`` and in the proof-size
+engine testbench for the faults in ``fth_pe_seq``, with no limit on the
+number of errors.
+
+==  ==========  ===============================  ====================  ====================
+id  file        fault                            failed in sby         failed in simulation
+==  ==========  ===============================  ====================  ====================
+F1  fth_pe_ptr  every slot counts as free        a_alloc_from_free,    the same and
+                                                 a_alloc_distinct,     a_write_owned
+                                                 a_alloc_ascending
+F2  fth_pe_ptr  the highest sharer keeps the     a_alloc_keeper,       the same
+                slot                             a_alloc_from_free,
+                                                 a_alloc_ascending
+F3  fth_pe_ptr  every moving path gets the       a_alloc_distinct,     the same and
+                first free slot                  a_alloc_ascending     a_write_owned
+F4  fth_pe_ptr  counts after an allocation come  a_count_exact,        the same
+                from the old pointers            a_write_owned,
+                                                 a_read_referenced,
+                                                 a_live_referenced
+F5  fth_pe_ptr  a leaf end keeps the old counts  a_count_exact,        the same and
+                                                 a_free_suffices,      a_write_owned
+                                                 a_alloc_from_free,
+                                                 a_alloc_distinct
+S1  fth_pe_seq  a beat writes the old pointers   a_write_own_slot      a_write_own_slot
+                of the child stage
+S2  fth_pe_seq  a beat reads through the last    a_read_own_slot,      a_read_own_slot,
+                allocated slots                  a_read_referenced     a_read_referenced
+==  ==========  ===============================  ====================  ====================
+
+A bounded check stops at its first failing step, so the sby column lists the
+properties that fail at that step in the unit harness. F1 to F5 fail the
+same groups in the frame slice. There the first failing step of F4 in the
+read group shows only ``a_live_referenced``.
+
+Limits
+^^^^^^
+
+- The properties are about slots, not data. A leaf end that gives survivor
+  ``r`` its own pointers instead of those of ``anc[r]`` passes every group
+  of the 12-step check and the simulation, because the counts are
+  recomputed from whatever table results. The proof-size engine testbench
+  catches this fault only through its comparison with the model (2 of 312
+  checks fail at seed 1).
+- At N = 16 no op has more than one beat and no stage sits in the macros, so
+  the reuse of ``wslot_r`` across beats and the two-cycle macro read of
+  stages 7 and 8 are not covered by the proof. In the shipped build only the
+  assertions of the RTL check them.
+- The second frame, the shared PE array and the issue arbiter are outside
+  both harnesses. The frame slice models the PE cycle one cycle after the
+  grant, which holds for every flop beat.
 
 Mutants
 -------

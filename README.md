@@ -50,15 +50,20 @@ Software uses `sw/fth_regs.h`.
 
 ## Running
 
-`make ci` runs lint, the unit and top-level tests, the elaboration check and
-the mutants of the units whose tests pass. It is the test command of
+`make ci` runs lint, the unit and top-level tests, the elaboration check,
+the mutants of the units whose tests pass and the formal proofs. It is the test command of
 continuous integration (`.ci/run`). Single parts:
 
-- `make lint`: Verilator `-Wall` and slang on each shipped build.
+- `make lint`: Verilator `-Wall` and slang on each shipped build, and on
+  fth_path, fth_crc and fth_pe at the proof size (list size 4, N = 16, set by
+  `FTH_PROOF_SIZE` in `fth_pkg`).
 - `make test`: every testbench; the last line counts passed and failed.
-- `make elab`: Yosys with `read_slang` on each shipped build, failing on a
-  latch, logic loop, undriven or multiply driven net.
+- `make elab`: Yosys with `read_slang` on each shipped build and on the
+  proof-size builds, failing on a latch, logic loop, undriven or multiply
+  driven net.
 - `make mutants`: every deliberate test bug of `dv/mutants/mutants.tsv`.
+- `make formal`: the SymbiYosys proofs of `dv/formal` and the same
+  properties as SVA in Verilator.
 - `make synth DESIGN=<unit>` (outside CI): synthesis and a pre-placement
   timing report in the OpenROAD flow. DESIGN may name several units in
   turn. The engine is synthesized with its submodules kept, and fth_top is
@@ -113,8 +118,6 @@ The accuracy and false-alarm studies and layout have not been run.
 - fth_top synthesizes whole (3.3 million cells with four engines), but its
   timing run did not finish in the memory left on a shared machine, so the
   paths between units are not timed. No unit has been placed or routed.
-- fth_pe, fth_path and fth_crc do not yet elaborate at the sizes of the
-  pointer-safety proof (list size 4, N = 16).
 - At AL 1 to 4, ingest into a bank drops to about 0.52 beats per cycle while
   four engines load from the same bank without pause (`tb_llr`).
 - PE regrouping while fewer than eight paths live is not built.
@@ -128,7 +131,13 @@ The accuracy and false-alarm studies and layout have not been run.
 - The top-level tests do not flip the engine's CRC entry buffers (the CRC
   and engine testbenches do) and do not cover ENC_EN cleared with encode
   jobs queued.
-- Coverage, formal proofs, the accuracy study and the false-alarm study are
-  not run. The thresholds reset to 4095, which disables them.
+- Coverage, the accuracy study and the false-alarm study are not run. The
+  thresholds reset to 4095, which disables them. Of the formal proofs only
+  pointer safety is built (`make formal`); the job-accounting proof is not.
+- The pointer-safety proof and the proof-size tests use codes of N = 16, so
+  multi-beat operations and the stage 7 and 8 banks are checked only by the
+  RTL's assertions and the shipped-size tests. The properties follow slots,
+  not data: a survivor given the wrong ancestor's pointers is caught only by
+  the comparison with the model.
 - Two mutants are waived by reasoning, without an equivalence proof
   (`dv/mutants/mutants.tsv`).
