@@ -62,7 +62,10 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
+# The report reads only WC, so fth_top loads WC alone. That holds its timing
+# run to about 12 GB, and with both corners it did not fit beside other jobs.
+fth_top_CORNERS := WC
 export CORNER = WC
-export CORNERS = WC BC
+export CORNERS = $(or $($(DESIGN)_CORNERS),WC BC)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

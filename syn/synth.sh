@@ -52,8 +52,16 @@ foreach pin $pins {
   if {$inst eq [sta::top_instance] || $inst eq [$start instance] || $inst eq [$end instance]} continue
   if {[lsearch -exact $stages [get_full_name $inst]] < 0} { lappend stages [get_full_name $inst] }
 }
-# A new path search frees the path ends of the previous one
-set failing [llength [find_timing_paths -path_delay max -corner WC -slack_max 0 -group_path_count 1000000]]
+# A new path search frees the path ends of the previous one, so the
+# failing ends are written out before report_checks searches again.
+set failing_paths [find_timing_paths -path_delay max -corner WC -slack_max 0 -group_path_count 1000000]
+set failing [llength $failing_paths]
+set listing [open $::env(REPORTS_DIR)/pre_place_failing.txt w]
+foreach path_end $failing_paths {
+  puts $listing [format "%.3f %s %s" [expr {[$path_end slack] * 1e9}] \
+    [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
+}
+close $listing
 
 report_checks -path_delay max -corner WC -group_path_count 10 -fields {fanout cap slew} \
   > $::env(REPORTS_DIR)/pre_place_timing.rpt
