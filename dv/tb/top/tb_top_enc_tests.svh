@@ -37,6 +37,7 @@ class fth_top_enc_tests;
       "enc_with_search": t_with_search();
       "enc_throughput": t_throughput();
       "enc_ring_full": t_ring_full();
+      "enc_disable": t_disable();
       "enc_sweep": t_sweep();
       default: found = 1'b0;
     endcase
@@ -675,6 +676,160 @@ class fth_top_enc_tests;
         ));
     enc.hold_acks = 1'b0;
     end_test(timeout_for(6, 4000), "enc_ring_full");
+  endtask
+
+  // ENC_EN CLEARED WITH JOBS QUEUED
+  localparam bit [31:0] CTRL_SEARCH_ONLY = 32'h1;
+  localparam int STATUS_ENC_IDLE = 2;
+  localparam int QUIET_CYCLES = 3000;
+
+  bit watching;
+  int descriptor_reads;  // read addresses on the encode descriptor ring while watching
+
+  task watch_descriptor_reads();
+    descriptor_reads = 0;
+    while (watching) begin
+      @(posedge env.ctl.clk);
+      if (env.mem.vif.arvalid && env.mem.vif.arready &&
+          env.mem.vif.araddr >= fth_enc_host::EDR_BASE &&
+          env.mem.vif.araddr < fth_enc_host::EDR_BASE + 40'(fth_enc_host::ENC_DESC_BYTES * 256))
+        descriptor_reads++;
+    end
+  endtask
+
+  // Waits until no beat or status has moved for QUIET_CYCLES
+  task wait_quiet(longint timeout);
+    longint limit;
+    limit = env.ctl.cycle + timeout;
+    if (enc.last_progress < env.ctl.cycle) enc.last_progress = env.ctl.cycle;
+    while (env.ctl.cycle - enc.last_progress < QUIET_CYCLES && env.ctl.cycle < limit)
+      @(posedge env.ctl.clk);
+  endtask
+
+  function void check_all_ok(fth_enc_job jobs[$], string what);
+    foreach (jobs[i]) begin
+      base.check(jobs[i].done && jobs[i].status[13:10] == JOB_OK && jobs[i].frame != null,
+                 $sformatf("%0s: %0s not JOB_OK with a frame", what, jobs[i].describe()));
+    end
+  endfunction
+
+  // ENC_EN is cleared with a frame in flight and the rest queued, two more
+  // doorbells are rung while it is clear, and then it is set again. A
+  // descriptor read already issued may still land after the clear, so the
+  // ring position is taken once the block has gone quiet.
+  task disable_pass(int count, int pass);
+    fth_enc_job jobs[$];
+    fth_enc_job job;
+    fth_enc_job running;
+    bit [31:0] cons;
+    bit [31:0] cons_later;
+    bit [31:0] status;
+    longint enable_cycle;
+    int first;
+    int cut_at;
+    int consumed;
+    int ran;
+    int late_reads;
+    string what;
+    what = $sformatf("enc_disable pass %0d", pass);
+
+    // Jobs queued behind a long frame under TREADY stalls
+    first = enc.submitted;
+    env.cb.ready_percent = rng.range(20, 40);
+    submit_legal(rng.range(20, 300), rng.range(4096, 8192), job);
+    jobs.push_back(job);
+    for (int i = 1; i < count; i++) begin
+      submit_random(job);
+      jobs.push_back(job);
+    end
+    wait_beats(rng.range(2, 20), 100000);
+    base.check(enc.current != null, {what, ": no frame in flight"});
+    running = null;
+    cut_at  = (enc.current != null) ? enc.current.beats.size() : 0;
+    foreach (jobs[i]) if (enc.current != null && jobs[i].tag == enc.current.tag) running = jobs[i];
+
+    // Clear ENC_EN, then watch the descriptor ring from a few cycles later
+    env.apb.write(REG_CTRL, CTRL_SEARCH_ONLY);
+    repeat (ABORT_SLACK) @(posedge env.ctl.clk);
+    watching = 1'b1;
+    fork
+      watch_descriptor_reads();
+    join_none
+
+    // Doorbells while the ring is disabled
+    for (int i = 0; i < 2; i++) begin
+      submit_random(job);
+      jobs.push_back(job);
+    end
+    wait_quiet(200000);
+    env.apb.read(fth_enc_host::EDR_CONS, cons);
+    env.apb.read(REG_STATUS, status);
+    repeat (QUIET_CYCLES) @(posedge env.ctl.clk);
+    env.apb.read(fth_enc_host::EDR_CONS, cons_later);
+    watching = 1'b0;
+    @(posedge env.ctl.clk);
+    late_reads = descriptor_reads;
+    consumed = (int'(cons[7:0]) - jobs[0].ring_idx + enc.edr_entries()) % enc.edr_entries();
+    ran = 0;
+    foreach (jobs[i]) if (jobs[i].done) ran++;
+    $display(
+        "tb_top: %0s: ENC_EN cleared after beat %0d of %0s, %0d of %0d jobs consumed, %0d statuses while clear, ENC_IDLE %0d",
+        what, cut_at, (running != null) ? running.describe() : "no job", consumed, jobs.size(),
+        ran, status[STATUS_ENC_IDLE]);
+
+    // No fetch after the clear, and the frame in flight runs whole
+    base.check(late_reads == 0 && cons_later == cons, $sformatf(
+               "%0s: %0d descriptor reads after the clear, EDR_CONS moved from %0d to %0d", what,
+               late_reads, cons[7:0], cons_later[7:0]));
+    base.check(running != null && running.done && running.status[13:10] == JOB_OK &&
+                   running.frame != null, $sformatf(
+               "%0s: job in flight did not finish whole while ENC_EN was clear", what));
+    foreach (jobs[i]) begin
+      if (jobs[i].number - first < consumed) continue;
+      base.check(!jobs[i].done && (enc.current == null || enc.current.tag != jobs[i].tag),
+                 $sformatf("%0s: %0s ran while ENC_EN was clear", what, jobs[i].describe()));
+    end
+
+    // Set it again: the queue resumes, one status each
+    env.apb.write(REG_CTRL, fth_enc_host::CTRL_BOTH);
+    enable_cycle = env.ctl.cycle;
+    enc.wait_statuses(timeout_for(jobs.size(), 8192 * jobs.size()));
+    check_all_ok(jobs, what);
+    foreach (jobs[i]) begin
+      if (jobs[i].number - first < consumed || jobs[i].frame == null) continue;
+      base.check(jobs[i].frame.first_offer() > enable_cycle, $sformatf(
+                 "%0s: %0s offered its first beat %0d cycles before ENC_EN was set", what,
+                 jobs[i].describe(), enable_cycle - jobs[i].frame.first_offer()));
+    end
+  endtask
+
+  // ENC_EN cleared and set again a few cycles later, at a random point of a
+  // short job list, so that the clear can meet a descriptor read
+  task toggle_pass(int pass);
+    fth_enc_job jobs[$];
+    fth_enc_job job;
+    string what;
+    what = $sformatf("enc_disable toggle %0d", pass);
+    env.cb.ready_percent = rng.range(20, 100);
+    for (int i = rng.range(2, 6); i > 0; i--) begin
+      submit_random(job);
+      jobs.push_back(job);
+    end
+    repeat (rng.range(0, 300)) @(posedge env.ctl.clk);
+    env.apb.write(REG_CTRL, CTRL_SEARCH_ONLY);
+    repeat (rng.range(0, 20)) @(posedge env.ctl.clk);
+    env.apb.write(REG_CTRL, fth_enc_host::CTRL_BOTH);
+    enc.wait_statuses(timeout_for(jobs.size(), 8192 * jobs.size()));
+    check_all_ok(jobs, what);
+  endtask
+
+  task t_disable();
+    enc.edr_log = 4;
+    begin_test();
+    for (int pass = 0; pass < 3; pass++) disable_pass(rng.range(5, 10), pass);
+    for (int pass = 0; pass < 10; pass++) toggle_pass(pass);
+    end_test(timeout_for(1, 8192), "enc_disable");
+    enc.edr_log = 3;
   endtask
 
   // RANDOM SWEEP AGAINST THE MODEL

@@ -24,6 +24,18 @@
 `define FTH_RAS_WIDE(w, s) \
     `FTH_RAS_PE(0).u_core.u_wide.g_stage[w].g_bank[s].u_bank.`FTH_RAS_CELL.flip_bit(addr, bits[i]);
 
+`define FTH_RAS_CRC(e, f) `FTH_RAS_PE(e).u_crc.g_buffer[f].u_buffer
+
+`define FTH_RAS_CRC_STATE(e, f) \
+    if (engine == e && frame == f) begin \
+      started = `FTH_RAS_PE(e).crc_started[f]; \
+      count = int'(`FTH_RAS_CRC(e, f).count_r); \
+      take = int'(`FTH_RAS_CRC(e, f).take); \
+    end
+
+`define FTH_RAS_CRC_FLIP(e, f) \
+    if (engine == e && frame == f) `FTH_RAS_CRC(e, f).flip_bit(6'(index), 5'(bit_index));
+
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off WIDTHEXPAND */
 
@@ -170,6 +182,36 @@ class fth_ras_door;
     end
   endfunction
 
+  // CRC ENTRY BUFFERS OF EVERY ENGINE FRAME
+  // Entries from take up to count wait for a leaf update. Slots above count
+  // hold stale data, and a buffer is cleared when its frame starts.
+  function void crc_buffer(int engine, int frame, output bit started, output int count,
+                           output int take);
+    started = 1'b0;
+    count = 0;
+    take = 0;
+    `FTH_RAS_CRC_STATE(0, 0)
+    `FTH_RAS_CRC_STATE(0, 1)
+    `FTH_RAS_CRC_STATE(1, 0)
+    `FTH_RAS_CRC_STATE(1, 1)
+    `FTH_RAS_CRC_STATE(2, 0)
+    `FTH_RAS_CRC_STATE(2, 1)
+    `FTH_RAS_CRC_STATE(3, 0)
+    `FTH_RAS_CRC_STATE(3, 1)
+  endfunction
+
+  function void crc_entry(int engine, int frame, int index, int bit_index);
+    `FTH_RAS_CRC_FLIP(0, 0)
+    `FTH_RAS_CRC_FLIP(0, 1)
+    `FTH_RAS_CRC_FLIP(1, 0)
+    `FTH_RAS_CRC_FLIP(1, 1)
+    `FTH_RAS_CRC_FLIP(2, 0)
+    `FTH_RAS_CRC_FLIP(2, 1)
+    `FTH_RAS_CRC_FLIP(3, 0)
+    `FTH_RAS_CRC_FLIP(3, 1)
+    flips++;
+  endfunction
+
   // COMPILER AND PROGRAM STORE
   function void prog_store(int count);
     int bits[$];
@@ -310,6 +352,7 @@ class fth_ras_probe;
   int requeues[NUM_ENGINES];
   int engine_errors[NUM_ENGINES];
   longint busy_cycles[NUM_ENGINES];
+  int uncorr_pulses[NUM_ENGINES][PE_ERR_KINDS];  // o_err_uncorr, one count per pulse bit
 
   // Bus
   bit [39:0] aw_addr[$];
@@ -339,6 +382,7 @@ class fth_ras_probe;
       engine_errors[e] = 0;
       busy_cycles[e] = 0;
     end
+    foreach (uncorr_pulses[e, k]) uncorr_pulses[e][k] = 0;
     aw_addr = {};
     aw_beats = {};
     b_cycle.delete();
@@ -377,6 +421,10 @@ class fth_ras_probe;
                     `FTH_RAS_PE(3).o_frame_busy,
                     `FTH_RAS_PE(3).o_res_valid && `FTH_RAS_PE(3).i_res_ready,
                     `FTH_RAS_PE(3).o_res);
+      count_uncorr(0, `FTH_RAS_PE(0).o_err_uncorr);
+      count_uncorr(1, `FTH_RAS_PE(1).o_err_uncorr);
+      count_uncorr(2, `FTH_RAS_PE(2).o_err_uncorr);
+      count_uncorr(3, `FTH_RAS_PE(3).o_err_uncorr);
       sample_bus();
       if (ctl.irq && !irq_last) irq_rises.push_back(ctl.cycle);
       irq_last = ctl.irq;
@@ -403,6 +451,10 @@ class fth_ras_probe;
       if (res.requeue) requeues[e]++;
       else if (res.code == HYP_ENGINE_ERROR) engine_errors[e]++;
     end
+  endfunction
+
+  function void count_uncorr(int e, bit [PE_ERR_KINDS-1:0] pulses);
+    for (int k = 0; k < PE_ERR_KINDS; k++) if (pulses[k]) uncorr_pulses[e][k]++;
   endfunction
 
   function void sample_bus();

@@ -28,6 +28,7 @@ class fth_top_ras_tests;
   localparam int CNT_UNC_LLR = 8;
   localparam int CNT_UNC_STAGE = 9;
   localparam int CNT_UNC_BITS = 10;
+  localparam int CNT_UNC_CRC = 11;
   localparam int CNT_UNC_PROG = 12;
   localparam int CNT_UNC_DMA = 13;
   localparam int CNT_UNC_ENC = 14;
@@ -85,6 +86,7 @@ class fth_top_ras_tests;
       "ras_reset": t_ras_reset();
       "ras_soak": t_soak();
       "ras_enc_flips": t_enc_flips();
+      "ras_crc_flips": t_crc_flips();
       default: found = 1'b0;
     endcase
     if (found) base.test_failures += enc.failures - enc_failures;
@@ -937,6 +939,251 @@ class fth_top_ras_tests;
     next_job("quarantine");
   endtask
 
+  // CRC ENTRY BUFFERS
+  localparam int CRC_ENTRY_BITS = DCI_CRC_LEN + 2;  // value, check flag and parity
+  localparam int CRC_ENTRY_DEPTH = 36;
+
+  // A noiseless hypothesis of the sent size never stops early, so every
+  // entry queued for it is read by a leaf update.
+  function bit sent_hyp(fth_job job, int h);
+    fth_srch_hyp hyp;
+    fth_tx tx;
+    if (h >= job.batch.hyps.size()) return 1'b0;
+    hyp = job.batch.hyps[h];
+    tx  = job.plan.tx[hyp.cand];
+    return tx != null && job.plan.sigma == 0.0 && tx.size == hyp.size;
+  endfunction
+
+  // Flips one bit of an unread entry of a frame that runs a sent hypothesis
+  // of the job, and one bit of a free slot of every other started frame.
+  // Flips are made on the falling edge, clear of the buffer's own updates.
+  // A batch slot of -1 stands for any slot.
+  task crc_inject(fth_job job, int slot, output longint cycle, output int engine,
+                  output int frame, output int victim, output int spare_flips);
+    longint stop;
+    int choices[$];
+    cycle = -1;
+    engine = -1;
+    frame = -1;
+    victim = -1;
+    spare_flips = 0;
+    stop = env.ctl.cycle + 40000;
+    wait_cycles(door.rng.range(0, 1500));
+    while (victim < 0 && !job.done && env.ctl.cycle < stop) begin
+      @(negedge env.ctl.clk);
+      choices = {};
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        for (int f = 0; f < NUM_FRAMES; f++) begin
+          bit started;
+          int count;
+          int take;
+          if (!probe.busy[e][f] || probe.running[e][f] < 0) continue;
+          door.crc_buffer(e, f, started, count, take);
+          if (slot >= 0 && probe.running[e][f] / 64 != slot) continue;
+          if (started && count > take && sent_hyp(job, probe.running[e][f] % 64))
+            choices.push_back(NUM_FRAMES * e + f);
+        end
+      end
+      if (choices.size() == 0 || !door.rng.chance(5)) continue;
+
+      // Victim entry
+      begin
+        bit started;
+        int count;
+        int take;
+        int pick;
+        pick   = choices[door.rng.range(0, choices.size() - 1)];
+        engine = pick / NUM_FRAMES;
+        frame  = pick % NUM_FRAMES;
+        door.crc_buffer(engine, frame, started, count, take);
+        door.crc_entry(engine, frame, door.rng.range(take, count - 1),
+                       door.rng.range(0, CRC_ENTRY_BITS - 1));
+        victim = probe.running[engine][frame];
+        cycle  = env.ctl.cycle;
+      end
+
+      // Free slots, which must do no harm
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        for (int f = 0; f < NUM_FRAMES; f++) begin
+          bit started;
+          int count;
+          int take;
+          if ((e == engine && f == frame) || !probe.busy[e][f]) continue;
+          door.crc_buffer(e, f, started, count, take);
+          if (!started || count >= CRC_ENTRY_DEPTH) continue;
+          door.crc_entry(e, f, door.rng.range(count, CRC_ENTRY_DEPTH - 1),
+                         door.rng.range(0, CRC_ENTRY_BITS - 1));
+          spare_flips++;
+        end
+      end
+    end
+  endtask
+
+  // Batch slot of the first frame that rises after the cycle, -1 on time-out
+  task first_slot(longint later, output int slot);
+    longint stop;
+    stop = env.ctl.cycle + 40000;
+    slot = -1;
+    while (slot < 0 && env.ctl.cycle < stop) begin
+      @(posedge env.ctl.clk);
+      foreach (probe.busy[e, f]) begin
+        if (slot < 0 && probe.busy[e][f] && probe.rise_cycle[e][f] > later)
+          slot = probe.running[e][f] / 64;
+      end
+    end
+  endtask
+
+  // With behind set, the victim batch waits behind a longer one, which holds
+  // the other batch slot and must finish clean.
+  task crc_case(bit [3:0] engines, bit behind);
+    bit landed;
+    string what;
+    what = $sformatf("CRC entry, engines %b", engines);
+    if (behind) what = {what, ", second batch"};
+    env.apb.write(REG_ENGINE_EN, 32'(engines));
+    landed = 1'b0;
+
+    for (int attempt = 0; attempt < 4 && !landed; attempt++) begin
+      counters_t prior;
+      counters_t later;
+      log_entry_t entries[$];
+      fth_job job;
+      fth_job filler;
+      fth_stream_beat_t beats[$];
+      fth_batch_plan plan;
+      int pulses[NUM_ENGINES][PE_ERR_KINDS];
+      int slot;
+      int requeues;
+      longint injected;
+      int engine;
+      int frame;
+      int victim;
+      int spare_flips;
+      int failed[$];
+      int al_code;
+      bit companion;
+
+      read_counters(prior);
+      drain_log(entries);
+      arm_irq();
+      pulses = probe.uncorr_pulses;
+      requeues = 0;
+      foreach (probe.requeues[e]) requeues += probe.requeues[e];
+
+      filler = null;
+      if (behind) begin
+        plan = batch_of(12, AL_8, 40, 60);
+        env.host.submit(plan, filler);
+        env.traffic.stream(plan, filler.batch.seq, beats);
+      end
+      al_code = door.rng.range(AL_2, AL_16);
+      plan = batch_of(door.rng.range(4, 8), al_code, next_fresh_a(), 40);
+      env.host.submit(plan, job);
+      job.batch.injected |= code_bit(HYP_MEM_ERROR);
+      env.traffic.stream(plan, job.batch.seq, beats);
+      env.llr.push(beats);
+
+      // Two batch slots, so the victim's is the one that the longer batch left
+      slot = -1;
+      if (behind) begin
+        first_slot(filler.submit_cycle, slot);
+        check(slot >= 0, $sformatf("%0s: longer batch never dispatched", what));
+        if (slot >= 0) slot = 1 - slot;
+      end
+      crc_inject(job, slot, injected, engine, frame, victim, spare_flips);
+      companion = victim >= 0 && probe.busy[engine][1-frame];
+      env.wait_done(base.timeout_for(48), what);
+      if (filler != null) begin
+        check(filler.done && filler.status[13:10] == JOB_OK, $sformatf(
+              "%0s: longer batch not OK (%0s)", what, job_code(filler)));
+        if (filler.done) base.check_sent(filler);
+      end
+      read_counters(later);
+      drain_log(entries);
+      door.flips = 0;
+      if (!job.done) break;
+      if (victim < 0) begin
+        $display("tb_top: ras_crc_flips: %0s, attempt %0d: no frame with unread entries",
+                 what, attempt);
+        check(delta(prior, later, CNT_ECC_UNCORR) == 0 && entries.size() == 0, $sformatf(
+              "%0s: %0d uncorrectable errors and %0d log entries with no flip", what,
+              delta(prior, later, CNT_ECC_UNCORR), entries.size()));
+        continue;
+      end
+      landed = 1'b1;
+
+      foreach (job.batch.observed[h]) if (job.batch.observed[h] == HYP_MEM_ERROR) failed.push_back(h);
+      $display(
+          "tb_top: ras_crc_flips: %0s, AL code %0d: slot %0d hypothesis %0d of %0d in frame %0d of engine %0d, other frame %0s, %0d free slots flipped, %0d hypotheses failed, %0s",
+          what, al_code, victim / 64, victim % 64, job.batch.hyps.size(), frame, engine,
+          companion ? "busy" : "idle", spare_flips, failed.size(), job_code(job));
+
+      // Only the victim fails
+      check(failed.size() == 1 && failed[0] == victim % 64, $sformatf(
+            "%0s: hypotheses %p failed, flipped frame ran hypothesis %0d", what, failed,
+            victim % 64));
+      check(job.status[13:10] == JOB_HYP_ERRORS && job.status[30:24] == 1, $sformatf(
+            "%0s: status %h", what, job.status));
+      base.check_sent(job);
+
+      // Counters and error pulses
+      check(delta(prior, later, CNT_ECC_UNCORR) == 1 && delta(prior, later, CNT_UNC_CRC) == 1,
+            $sformatf("%0s: CNT_ECC_UNCORR moved by %0d, CNT_UNC_CRC by %0d", what,
+                      delta(prior, later, CNT_ECC_UNCORR), delta(prior, later, CNT_UNC_CRC)));
+      for (int i = CNT_UNC_LLR; i <= CNT_UNC_LOG; i++) begin
+        if (i == CNT_UNC_CRC) continue;
+        check(delta(prior, later, i) == 0, $sformatf("%0s: counter at %h moved by %0d", what,
+                                                     REG_CNT_BASE + 12'(4 * i),
+                                                     delta(prior, later, i)));
+      end
+      check(delta(prior, later, CNT_ECC_CORR) == 0 && delta(prior, later, CNT_WDOG) == 0 &&
+                delta(prior, later, CNT_RESTART) == 0, $sformatf(
+            "%0s: CNT_ECC_CORR moved by %0d, CNT_WDOG by %0d, CNT_RESTART by %0d", what,
+            delta(prior, later, CNT_ECC_CORR), delta(prior, later, CNT_WDOG),
+            delta(prior, later, CNT_RESTART)));
+      begin
+        int now;
+        now = 0;
+        foreach (probe.requeues[e]) now += probe.requeues[e];
+        check(now == requeues, $sformatf("%0s: %0d results requeued", what, now - requeues));
+      end
+      foreach (pulses[e, k]) begin
+        int want;
+        want = (e == engine && k == PE_ERR_CRC) ? 1 : 0;
+        check(probe.uncorr_pulses[e][k] - pulses[e][k] == want, $sformatf(
+              "%0s: engine %0d gave %0d o_err_uncorr pulses of kind %0d, expected %0d", what, e,
+              probe.uncorr_pulses[e][k] - pulses[e][k], k, want));
+      end
+
+      // Log entry, interrupt and posting time
+      check(entries.size() == 1 && entries[0][3:0] == LOG_ECC && entries[0][5:4] == 2'(engine) &&
+                entries[0][11:6] == 6'(victim % 64) && entries[0][12] == 1'(victim / 64) &&
+                entries[0][31:16] == 16'(job.batch.seq), $sformatf(
+            "%0s: %0d log entries, first %h, expected engine %0d slot %0d hypothesis %0d", what,
+            entries.size(), (entries.size() != 0) ? entries[0] : '0, engine, victim / 64,
+            victim % 64));
+      begin
+        longint posted;
+        posted = record_cycle(job, victim % 64);
+        check(probe.irq_after(injected) >= 0, $sformatf("%0s: no interrupt", what));
+        if (probe.irq_after(injected) > posted) posted = probe.irq_after(injected);
+        recovery(what, injected, posted);
+      end
+    end
+    check(landed, $sformatf("%0s: no attempt in 4 found a frame with unread entries", what));
+    next_job(what);
+  endtask
+
+  // Every engine first, then one engine at a time, so that the flipped frame
+  // shares its engine with a busy frame. Every other case queues the victim
+  // batch behind a longer one, so that it takes the other batch slot.
+  task t_crc_flips();
+    env.begin_test();
+    for (int round = 0; round < 6; round++) crc_case(4'hF, round % 2 == 1);
+    for (int e = 0; e < NUM_ENGINES; e++) crc_case(4'(1 << e), e % 2 == 1);
+    env.apb.write(REG_ENGINE_EN, 32'hF);
+  endtask
+
   // ENCODER AND RATE MATCHER FLIPS
   typedef enum int {
     ENC_MEM_PAYLOAD,
@@ -1218,14 +1465,49 @@ class fth_top_ras_tests;
   // an ENC_ABORT may end as JOB_ABORTED.
   fth_enc_job soak_jobs[$];
   bit soak_aborted;
+  bit soak_ringing;  // soak_encode still has jobs to ring
+
+  localparam int OPEN_BEATS = 32;
 
   task soak_encode(int count);
+    soak_ringing = 1'b1;
     for (int i = 0; i < count; i++) begin
       fth_enc_job job;
       wait_cycles(door.rng.range(0, 600));
       encode.submit_random(job);
       job.may_abort = !soak_aborted;
       soak_jobs.push_back(job);
+    end
+    soak_ringing = 1'b0;
+  endtask
+
+  // Waits until a frame of the round has taken its first beat and still has
+  // OPEN_BEATS to send, so that ENC_ABORT finds its job open. The margin
+  // covers the APB accesses that the CMD write may queue behind. When every
+  // job of the round ends without such a frame, one long job is rung.
+  function fth_enc_job open_frame();
+    if (enc.current == null) return null;
+    foreach (soak_jobs[i]) begin
+      if (!soak_jobs[i].done && soak_jobs[i].tag == enc.current.tag &&
+          soak_jobs[i].beats() - enc.current.beats.size() >= OPEN_BEATS)
+        return soak_jobs[i];
+    end
+    return null;
+  endfunction
+
+  task wait_open_frame(output fth_enc_job open_job);
+    longint stop;
+    stop = env.ctl.cycle + 200000;
+    open_job = open_frame();
+    while (open_job == null && env.ctl.cycle < stop) begin
+      @(posedge env.ctl.clk);
+      open_job = open_frame();
+      if (open_job == null && !soak_ringing && enc.open.size() == 0) begin
+        fth_enc_job job;
+        encode.submit_legal(door.rng.range(20, 300), door.rng.range(4096, ENC_E_MAX), job);
+        job.may_abort = 1'b1;
+        soak_jobs.push_back(job);
+      end
     end
   endtask
 
@@ -1234,6 +1516,7 @@ class fth_top_ras_tests;
     int faults[SOAK_FAULTS];
     int order[$];
     int enc_aborts;
+    int enc_aborted_jobs;
     rounds = 16;
     void'($value$plusargs("RAS_ROUNDS=%d", rounds));
     for (int f = 0; f < SOAK_FAULTS; f++) order.push_back(f);
@@ -1245,6 +1528,8 @@ class fth_top_ras_tests;
       fth_stream_beat_t beats[$];
       int frame;
       bit enc_abort;
+      fth_enc_job open_job;
+      longint abort_cycle;
 
       // Every fault once, then random ones
       if (round < SOAK_FAULTS) fault = fth_soak_e'(order[round]);
@@ -1259,6 +1544,7 @@ class fth_top_ras_tests;
       enc_abort = fault == SOAK_ABORT && (round < SOAK_FAULTS || door.rng.chance(50));
       soak_aborted = !enc_abort;
       soak_jobs = {};
+      open_job = null;
 
       // Two batches in flight, the first takes the fault
       foreach (jobs[i]) begin
@@ -1290,7 +1576,19 @@ class fth_top_ras_tests;
         case (fault)
           SOAK_ABORT: begin
             wait_cycles(env.rng.range(100, 4000));
-            env.apb.write(REG_CMD, enc_abort ? 32'h3 : 32'h1);
+            if (enc_abort) open_job = open_frame();
+
+            // SRCH_ABORT keeps its drawn time when ENC_ABORT has to wait for a frame
+            if (enc_abort && open_job == null) begin
+              env.apb.write(REG_CMD, 32'h1);
+              wait_open_frame(open_job);
+              check(open_job != null, $sformatf("soak round %0d: no encode frame open for ENC_ABORT",
+                                                round));
+              env.apb.write(REG_CMD, fth_enc_host::CMD_ENC_ABORT);
+            end else begin
+              env.apb.write(REG_CMD, enc_abort ? 32'h3 : 32'h1);
+            end
+            abort_cycle  = env.ctl.cycle;
             soak_aborted = 1'b1;
             enc_aborts += enc_abort;
           end
@@ -1322,6 +1620,31 @@ class fth_top_ras_tests;
                  enc_abort ? " with ENC_ABORT" : "", soak_jobs[i].describe(),
                  enc_code(soak_jobs[i]));
       end
+
+      // The job seen open at the pulse must end aborted, with its frame cut
+      if (enc_abort && open_job != null) begin
+        int aborted;
+        bit open_at_pulse;
+        aborted = 0;
+        foreach (soak_jobs[i]) begin
+          if (soak_jobs[i].done && soak_jobs[i].status[13:10] == JOB_ABORTED) aborted++;
+        end
+        enc_aborted_jobs += aborted;
+        open_at_pulse = !(open_job.done && open_job.status[13:10] == JOB_OK &&
+                          open_job.frame != null &&
+                          open_job.frame.last_offer() <= abort_cycle + fth_top_enc_tests::ABORT_SLACK);
+        $display("tb_top: ras_soak: round %0d: ENC_ABORT during the frame of %0s, %0d jobs aborted",
+                 round, open_job.describe(), aborted);
+        encode.check_abort(soak_jobs, abort_cycle, $sformatf("ras_soak round %0d", round));
+        check(open_at_pulse, $sformatf("soak round %0d: frame of %0s ended before ENC_ABORT", round,
+                                       open_job.describe()));
+        if (open_at_pulse) begin
+          check(open_job.done && open_job.status[13:10] == JOB_ABORTED && open_job.frame != null &&
+                    open_job.frame.abort, $sformatf(
+                "soak round %0d: %0s open at ENC_ABORT ended %0s%0s", round, open_job.describe(),
+                enc_code(open_job), (open_job.frame != null) ? " with a frame" : " without a frame"));
+        end
+      end
     end
     env.llr.stall_percent = 20;
     env.cb.ready_percent = 70;
@@ -1334,7 +1657,9 @@ class fth_top_ras_tests;
       fault = fth_soak_e'(f);
       $display("tb_top: ras_soak: %0s in %0d rounds", fault.name(), faults[f]);
     end
-    $display("tb_top: ras_soak: ENC_ABORT in %0d rounds, %0s", enc_aborts, enc.counts());
+    $display("tb_top: ras_soak: ENC_ABORT in %0d rounds, %0d encode jobs aborted, %0s", enc_aborts,
+             enc_aborted_jobs, enc.counts());
+    check(enc_aborts == 0 || enc_aborted_jobs != 0, "soak: ENC_ABORT never met an open encode job");
     next_job("soak");
     encode.end_test(encode.timeout_for(1, ENC_E_MAX), "ras_soak");
     encode.restore_defaults();
