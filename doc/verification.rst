@@ -339,6 +339,18 @@ override the vector file and the sweep length.
        is written and the other five jobs wait until ESR_CONS moves. No
        status may be written into a full ring in any test.
      - passes, seeds 1 to 4
+   * - ``enc_disable``
+     - ENC_EN is cleared while a long frame streams under TREADY stalls with
+       four to nine jobs queued behind it. Two more doorbells are rung while
+       it is clear, and then it is set again, three times over. From four
+       cycles after the CTRL write no read address may fall in the
+       descriptor ring, and EDR_CONS must hold. The frame in flight must
+       finish whole with JOB_OK, and a job whose descriptor stayed in the
+       ring may send no beat and no status until ENC_EN is set. After that
+       every job gives exactly one JOB_OK status with the model's frame. Ten
+       short job lists then have ENC_EN cleared and set again 0 to 20 cycles
+       apart at a random point, which can meet a descriptor read.
+     - passes, seeds 1 to 3
    * - ``enc_sweep``
      - 5,000 random legal (A, E) against the model, with stalls and
        backpressure redrawn every 100 jobs.
@@ -376,10 +388,21 @@ rules behind them:
   as a new job, which the specification allows.
 
 Uncorrectable errors in the encoder buffers and a reset in mid-frame are
-covered by ``ras_enc_flips`` and ``ras_reset`` of the recovery tests. ENC_EN
-cleared with jobs queued is not covered. The TAG of a job whose
-descriptor read failed is not checked, because the specification does not say
-what it is.
+covered by ``ras_enc_flips`` and ``ras_reset`` of the recovery tests. The TAG
+of a job whose descriptor read failed is not checked, because the
+specification does not say what it is.
+
+The specification says only that clearing ENC_EN stops new fetches. It does
+not say whether a job whose descriptor has been read but whose payload has
+not is held, nor what ENC_IDLE reads while descriptors wait in a disabled
+ring, so ``enc_disable`` checks neither and prints both. In every pass on
+seeds 1 to 3, five descriptors had been consumed when the ring went quiet,
+all five ran to JOB_OK while ENC_EN was clear, and ENC_IDLE then read 1.
+Which of the five count as read ahead is not visible at the ports, so the
+limit of two descriptors read ahead is not checked. The test allows four
+cycles after the CTRL write before it checks for descriptor reads, so it
+cannot tell a read decided just before the write from one decided just
+after.
 
 Recovery tests
 ~~~~~~~~~~~~~~
@@ -422,6 +445,19 @@ switched for a test.
   never saw.
 - AXI errors come from error ranges of the memory model, on the descriptor,
   candidate table, record, summary or status address of one job.
+- A CRC entry is flipped through ``flip_bit`` of the entry buffer of one
+  frame in ``fth_crc``. The flip is made on the falling clock edge, so it
+  never meets the buffer's own update. The flipped entry lies between the
+  pending pop and the entry count, so a leaf update has yet to read it. Its
+  frame decodes a noiseless hypothesis of the sent size, which never stops
+  early, so that update is sure to come. Every other started frame has one
+  slot above its count flipped at the same time. Such a slot is written
+  before it is read and must do no harm.
+- ENC_ABORT in the soak waits until a frame of the round has taken its first
+  beat and still has at least 32 beats to send, because a pulse with no
+  encode job open tests nothing. When every job of the round ends without
+  such a frame, a job with E of at least 4,096 is rung. SRCH_ABORT keeps its
+  random time, so in those rounds the two commands are written separately.
 
 A flip that no read meets before the data is rewritten leaves no trace, so a
 memory case is tried up to four times at later points, and it fails when no
@@ -522,9 +558,12 @@ Tests
        a deadline, a double flip in an LLR bank, a double or single flip in
        an engine frame, or nothing. One to four random legal encode jobs run
        on the encode ring in every round, and half of the host-abort rounds
-       also pulse ENC_ABORT. The scoreboard checks one status per job and
-       every allowed record, the encode host checks every encode status and
-       frame against the model, and the RTL assertions run throughout.
+       also pulse ENC_ABORT. The job whose frame was open at ENC_ABORT must
+       end JOB_ABORTED with a cut frame that carries the abort flag, and the
+       jobs of the round must keep the order that ``enc_abort`` checks. The
+       scoreboard checks one status per job and every allowed record, the
+       encode host checks every encode status and frame against the model,
+       and the RTL assertions run throughout.
      - invariants
      - passes
    * - ``ras_enc_flips``
@@ -539,6 +578,21 @@ Tests
        JOB_OK.
      - requirements
      - passes
+   * - ``ras_crc_flips``
+     - One bit of an unread CRC entry is flipped in a running frame, six
+       times with every engine enabled and once with each engine alone, so
+       that the flipped frame shares its engine with a busy frame. In every
+       other case the victim batch waits behind a batch of 24 hypotheses and
+       takes the other batch slot, and that batch must end JOB_OK. Only the
+       flipped frame's hypothesis gets HYP_MEM_ERROR, and the status carries
+       JOB_HYP_ERRORS with one error outcome. CNT_ECC_UNCORR and CNT_UNC_CRC
+       move by one and no other error counter moves. The engine gives one
+       PE_ERR_CRC pulse on ``o_err_uncorr``, and no other engine or kind
+       pulses. Nothing is restarted or requeued. One ECC log entry names the
+       engine, batch slot, hypothesis and sequence number, and the ERROR
+       interrupt is raised.
+     - requirements
+     - passes, seeds 1 to 3
 
 Results
 ^^^^^^^
@@ -600,6 +654,10 @@ test checks against 2,000 cycles.
    * - rate matcher frame buffer, double flip
      - 216
      - JOB_MEM_ERROR with a frame cut at 1,472 of 8,192 bits, abort flag set
+   * - CRC entry, one flipped bit
+     - 95 (163 at most on seeds 1 to 3)
+     - only the hypothesis of the flipped frame failed, on all four
+       engines, both frames and both batch slots
 
 The scrub read as busy until cycle 2,046 after reset and as clear from cycle
 2,048, within one APB access of the stated 2,048 cycles. In the quarantine
@@ -615,21 +673,22 @@ the test, but its text is not printed. The cut frame's beats before its last
 are compared with the model, and its last beat is not, because the
 specification does not say what a beat cut by a memory error carries.
 
-Not covered
-^^^^^^^^^^^
+Run alone on seeds 1 to 3, the soak pulses ENC_ABORT in four rounds (two,
+one and one). Before the wait for an open frame was added these pulses
+aborted no encode job. With it, each of them cut the open frame and its job
+ended JOB_ABORTED.
 
-- The engine's CRC entry buffers are not flipped from the top level. They
-  are covered by the engine and CRC testbenches.
-- On seed 1 the soak pulsed ENC_ABORT in one round with no encode job open,
-  so JOB_ABORTED on the encode ring is not seen there (``enc_abort`` covers
-  it).
+``ras_crc_flips`` flips entries of noiseless hypotheses of the sent size only,
+so entries of frames that stop early are not targeted. It finds the entries
+through internal signals of fth_crc and fth_pe (``crc_started``,
+``count_r``), not through ports.
 
 Running
 ^^^^^^^
 
-``make test-top_ras`` runs the eight tests in one ``tb_top`` run. The plusarg
+``make test-top_ras`` runs the nine tests in one ``tb_top`` run. The plusarg
 ``+RAS_ROUNDS`` sets the soak length (16 by default). The whole group runs
-about 225,000 cycles, one minute on one core.
+about 310,000 cycles on seed 1.
 
 Unit testbenches
 ----------------

@@ -128,9 +128,6 @@ The accuracy and false-alarm studies and layout have not been run.
   per row or beat, not RAMs behind a wrapper, because they are written or
   read in many rows per cycle. A flop upset between the check and the
   transfer is not detected.
-- The top-level tests do not flip the engine's CRC entry buffers (the CRC
-  and engine testbenches do) and do not cover ENC_EN cleared with encode
-  jobs queued.
 - Coverage, the accuracy study and the false-alarm study are not run. The
   thresholds reset to 4095, which disables them. Of the formal proofs only
   pointer safety is built (`make formal`); the job-accounting proof is not.
