@@ -774,6 +774,206 @@ size, and every noiseless code must be detected with its payload at metric 0.
   implementation. Those rules are pinned by the comparison of ``engine_proof``
   with the model.
 
+Accuracy and false alarm
+------------------------
+
+The block error rate and false-alarm figures are measured on the decoder
+model (``fth_dec_model``), which the RTL matches bit for bit on every
+regression frame. ``dv/tb/accuracy/tb_accuracy.sv`` is a Verilator harness
+that reads frames of 6-bit channel LLRs, runs the model's rate recovery and
+decode with eight RNTIs and the threshold given for the frame, and writes the
+outcome, RNTI index, metric and payload of each frame.
+``dv/scripts/accuracy.py`` draws the frames, runs the harness and a
+floating-point baseline on the same frames, and writes ``accuracy.json`` into
+the build folder. ``make accuracy`` runs both studies outside CI and fails
+when a figure misses its target or was not measured.
+
+Channel and quantization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every frame carries a random payload and eight distinct random RNTIs, all
+enabled, with the CRC masked by one of them at a random index. The coded bits
+are sent as BPSK symbols of unit energy over AWGN with noise variance
+``1 / (2 Es/N0)``. We quote Es/N0 per coded bit. Eb/N0 per payload bit is
+``Es/N0 + 10 log10(E / A)``, which moves both decoders alike and leaves the
+gap unchanged.
+
+The channel LLR of a coded bit is ``clip(round(4 * 2y / sigma^2), -32, 31)``,
+a 6-bit two's-complement value with positive meaning bit 0, as the LLR port
+carries it. One step is 0.25 in natural-log units and the clip level is about
+7.8.
+
+- The decoder is min-sum with a list metric, so its decisions depend on the
+  scale only through rounding, clipping and saturation.
+- At the Es/N0 of BLER 10^-2 the mean LLR is about 1.0 at the AL 4 and AL 8
+  points, and the clip level lies 4.6 standard deviations above it. At the
+  AL 2 point the mean is 3.8 and about 8 % of the values clip.
+- Stored and internal LLRs saturate at 127, four times the channel clip,
+  which leaves room for the repetition sums of AL 8.
+- We compared scales 1.5, 2, 3, 4, 6 and 8 on 3,000 frames at one Es/N0 per
+  code point (``--scale``). Scales 2 to 6 gave the same error count within
+  its statistical spread. Scale 1.5 lost at AL 8, and scale 8, which clipped
+  40 % of the values at AL 2, lost there.
+- The path metric of a correctly decoded frame stayed at or below 539 at
+  every point, well inside the 12-bit range.
+
+Baseline
+~~~~~~~~
+
+py3gpp 0.6.0's ``nrPolarDecode`` is a plain SC decoder at N = 2^nmax without
+rate matching, so the baseline is a NumPy decoder of our own in
+``accuracy.py``:
+
+- successive-cancellation list decoding with L = 8, bit by bit, in double
+  precision, with the exact box-plus rule for F and ``ln(1 + exp(-x))``
+  metric updates;
+- rate recovery that sums repeated positions, reads punctured positions as 0
+  and shortened positions as +1,000;
+- the CRC checked on every path of the final list against the same eight
+  RNTIs, and the best-metric path that passes as the decision.
+
+Code construction and the CRC come from ``gen_vectors.py`` (py3gpp and
+sionna-no-rt). Before it starts, the driver compares its encoder with the
+generator's chain on four frames of each code point, and checks that both
+decoders decode 16 noiseless frames per point.
+
+As a check on the baseline itself, the run decodes 1,000 frames per code
+point at the lowest Es/N0 without the CRC and compares the best-metric path
+with sionna-no-rt's ``PolarSCLDecoder`` (L = 8, double precision) on the same
+LLRs. sionna replaces rate-1 sub-trees with a single flip, so a few frames
+can differ.
+
+===============  ===============  =============  =============
+code point       baseline errors  sionna errors  same decision
+===============  ===============  =============  =============
+A = 100, AL 2    111              112            998
+A = 64, AL 4     97               100            996
+A = 140, AL 8    85               86             997
+===============  ===============  =============  =============
+
+A block is correct only when the outcome is ``HYP_DETECTED`` with the sent
+payload and the sent RNTI index. The same rule applies to the baseline.
+
+Code points
+~~~~~~~~~~~
+
+=====  ====  ===  ===  ===  =============  ====================================
+A      AL    E    N    K    rate matching  reason
+=====  ====  ===  ===  ===  =============  ====================================
+100    2     216  256  124  shortening     highest rate of the three (0.57)
+64     4     432  512  88   puncturing     the 512-bit code punctured
+140    8     864  512  164  repetition     largest payload, 352 bits repeated
+=====  ====  ===  ===  ===  =============  ====================================
+
+Together they cover every rate-matching mode, both mother code sizes above
+128 and the longest program.
+
+Block error rate
+~~~~~~~~~~~~~~~~
+
+Each code point runs four Es/N0 points 0.15 or 0.2 dB apart that bracket
+BLER 10^-2, with 20,000 frames per point, and both decoders see the same
+frames. The Es/N0 at 10^-2 comes from a least-squares line of
+``log10(BLER)`` over the four points, weighted by the error count. The
+uncertainty of the gap is the 95 % interval of a paired bootstrap over the
+frames (400 draws), which keeps the correlation of the two decoders on each
+frame. A point counts as near 10^-2 when its BLER lies between 0.3 and 3
+times 10^-2, and every such point must have at least 100 errors in both
+decoders.
+
+Measured with ``make accuracy`` (seed 3212):
+
+===============  ==============  ==============  ========  ================  ===========
+code point       model Es/N0     baseline Es/N0  gap       95 % interval     fewest
+                 at 10^-2        at 10^-2                                    errors near
+                                                                             10^-2
+===============  ==============  ==============  ========  ================  ===========
+A = 100, AL 2    -0.201 dB       -0.213 dB       0.012 dB  -0.004 to 0.025   161
+A = 64, AL 4     -5.855 dB       -5.879 dB       0.024 dB  0.012 to 0.036    101
+A = 140, AL 8    -5.872 dB       -5.909 dB       0.037 dB  0.025 to 0.051    101
+===============  ==============  ==============  ========  ================  ===========
+
+In Eb/N0 the model reaches 10^-2 at 3.14, 2.44 and 2.03 dB. The target is a
+gap of at most 0.25 dB, and the upper end of the interval is below it at all
+three points. The error counts behind the table, with 20,000 frames per
+point, are below.
+
+===============  =======  ============  ===============
+code point       Es/N0    model errors  baseline errors
+===============  =======  ============  ===============
+A = 100, AL 2    -0.60    752           708
+A = 100, AL 2    -0.45    465           428
+A = 100, AL 2    -0.30    272           271
+A = 100, AL 2    -0.15    170           161
+A = 64, AL 4     -6.10    506           453
+A = 64, AL 4     -5.90    238           221
+A = 64, AL 4     -5.70    118           101
+A = 64, AL 4     -5.50    46            48
+A = 140, AL 8    -6.20    733           629
+A = 140, AL 8    -6.05    419           368
+A = 140, AL 8    -5.90    220           191
+A = 140, AL 8    -5.75    121           101
+===============  =======  ============  ===============
+
+False alarm
+~~~~~~~~~~~
+
+A noise-only hypothesis carries LLRs of pure noise (``y = n``), quantized as
+above with the noise variance of the code point's third Es/N0, eight random
+RNTIs and the shipped threshold. The thresholds reset to 4,095, which the
+12-bit metric never exceeds, so at the shipped values every hypothesis that
+passes the CRC is reported, and the counts before and after the threshold are
+equal.
+
+Measured with ``make accuracy`` (seed 3212):
+
+===============  =======  ==========  ==========  ========  ==========  ========
+code point       Es/N0    hypotheses  early stop  CRC fail  passed CRC  detected
+===============  =======  ==========  ==========  ========  ==========  ========
+A = 100, AL 2    -0.30    66,667      66,667      0         0           0
+A = 64, AL 4     -5.70    66,667      16,411      50,256    0           0
+A = 140, AL 8    -5.90    66,666      38,928      27,738    0           0
+total                     200,000     121,995     78,005    0           0
+===============  =======  ==========  ==========  ========  ==========  ========
+
+No hypothesis passed the CRC, so the target of at most one in 200,000 is met.
+The margin is small, though. Each of up to eight final paths passes with a
+probability of about ``8 x 2^-24`` (the eight unmasked bits and one of eight
+RNTIs on the masked ones), about 3.8 x 10^-6 per hypothesis or 0.76 in
+200,000. At that rate another 200,000 hypotheses would give two or more
+detections with a probability of about 18 %.
+
+A longer run of 1,000,000 noise-only hypotheses with seed 3213
+(``ACCURACY_ARGS="--skip-bler --cross-check 0 --seed 3213 --hypotheses
+1000000"``) gave two detections, one at AL 2 with metric 89 and one at AL 4
+with metric 438. This is 2 x 10^-6 per hypothesis (95 % interval 0.24 to
+7.2 x 10^-6), inside the target rate of 5 x 10^-6 but not by a proven
+margin. Both metrics lie within the range of correct decodes at the same
+code point (up to 214 and 506), so a threshold on the metric would not have
+rejected them without losing correct detections.
+
+Not covered
+~~~~~~~~~~~
+
+- AL 1 and AL 16 are not run. AL 16 decodes the same code as AL 8, from up
+  to four summed copies of each bit.
+- Thresholds below 4,095 are not studied beyond the metrics above.
+- Only BPSK over AWGN with an exact noise variance is run.
+
+Running
+~~~~~~~
+
+``make accuracy BUILD=<dir> PYTHON=build/venv/bin/python`` builds the
+harness and runs both studies in the environment of ``make vectors``. It
+keeps to two processes, the harness and the baseline, and took 24 minutes.
+``ACCURACY_ARGS`` passes options to ``accuracy.py``: ``--frames`` per Es/N0
+point, ``--hypotheses``, ``--seed``, ``--scale``, ``--grid`` (Es/N0 points
+per code point as JSON), ``--codes``, ``--cross-check``, ``--skip-bler`` and
+``--skip-false-alarm``.
+A subset of the code points (``--codes``) needs a ``--grid`` entry for each
+code it names, and a run of a subset always counts as failed, because both
+targets need all three points.
+
 Formal proofs
 -------------
 

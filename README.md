@@ -71,6 +71,9 @@ continuous integration (`.ci/run`). Single parts:
   netlist of the same build.
 - `make vectors` (outside CI): regenerates the constant tables and the vector
   files in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0.
+- `make accuracy PYTHON=build/venv/bin/python` (outside CI, after
+  `make vectors`): the block error rate and false-alarm studies on the
+  decoder model, about 25 minutes on two processes.
 - `make cycles PYTHON=build/venv/bin/python` (outside CI, after
   `make vectors` has made the environment): the engine cycle model.
 
@@ -105,9 +108,11 @@ clause.
 | UCI vectors bit-identical through `fth_top` | every vector | 867 of 867, and 5,000 of 5,000 random (A, E) | `make test-top_enc` (enc_vectors), `make enc-sweep` |
 | injection to posted error | 2,000 cycles | 359 cycles at most (memory errors, watchdog, AXI errors) | `make test-top_ras` |
 | scrub after reset | covers every RAM | 2,048 cycles | `make test-top_ras` (ras_reset) |
+| block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
+| noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 0 of 200,000 (none passed the CRC); 2 of 1,000,000 in a longer run | `make accuracy` |
 
 The synthesis figures of every unit are in `doc/design.rst` ("Synthesis").
-The accuracy and false-alarm studies and layout have not been run.
+No unit has been placed or routed.
 
 ## Known issues
 
@@ -128,9 +133,12 @@ The accuracy and false-alarm studies and layout have not been run.
   per row or beat, not RAMs behind a wrapper, because they are written or
   read in many rows per cycle. A flop upset between the check and the
   transfer is not detected.
-- Coverage, the accuracy study and the false-alarm study are not run. The
-  thresholds reset to 4095, which disables them. Of the formal proofs only
-  pointer safety is built (`make formal`); the job-accounting proof is not.
+- Coverage is not run. Of the formal proofs only pointer safety is built
+  (`make formal`); the job-accounting proof is not.
+- The false-alarm figure has little margin. The thresholds reset to 4095,
+  which disables them, and about 0.76 CRC passes are expected in 200,000
+  noise-only hypotheses at eight RNTIs. Thresholds below 4095 and AL 1 and
+  16 were not studied (`make accuracy`).
 - The pointer-safety proof and the proof-size tests use codes of N = 16, so
   multi-beat operations and the stage 7 and 8 banks are checked only by the
   RTL's assertions and the shipped-size tests. The properties follow slots,
