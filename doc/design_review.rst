@@ -114,8 +114,9 @@ First review
      - high
      - A failing path is flagged and keeps its metric. The frame stops when
        every path is flagged.
-     - ``tb_crc``; ``tb_engine`` tests ``early_stop`` and ``threshold``; the
-       false-alarm study is not yet run.
+     - ``tb_crc``; ``tb_engine`` tests ``early_stop`` and ``threshold``;
+       ``make accuracy``: 0 of 200,000 noise-only hypotheses reported as a
+       DCI at the shipped thresholds, 2 of 1,000,000 in a longer run.
    * - 13
      - At AL 16 most beats are read-modify-writes on a one-port bank, giving
        0.59 beats per cycle.
