@@ -19,6 +19,7 @@ TESTS := mem vectors model model_proof frz llr csr dma srch_model path path_proo
 KNOWN_FAIL :=
 
 -include $(wildcard dv/tb/*/*.mk)
+-include dv/coverage/coverage.mk
 
 # Testbench fragments with their own target names
 build-model: model-build
@@ -133,20 +134,33 @@ mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants
 
 # FORMAL
-# Pointer safety at the proof size. Each sby project has one task per
-# property group and a cover task, and the same properties then run as SVA in
-# a random Verilator testbench. Tasks run one at a time, because sby -j stalls
-# the remaining tasks once one of them fails.
-FORMAL_PROJECTS := ptr frame
-FORMAL_TASKS := owner free read count cover
-FORMAL_SVA_SOURCES := rtl/pkg/fth_pkg.sv rtl/engine/fth_pe_pkg.sv rtl/engine/fth_pe_ptr.sv \
+# Pointer safety at the proof size and job accounting of the status path.
+# Each sby project has one task per property group and a cover task, and the
+# same properties then run as SVA in a random Verilator testbench. Tasks run
+# one at a time, because sby -j stalls the remaining tasks once one of them
+# fails.
+FORMAL_PROJECTS := ptr frame job
+FORMAL_TASKS_ptr := owner free read count cover
+FORMAL_TASKS_frame := owner free read count cover
+FORMAL_TASKS_job := once slot log progress cover
+FORMAL_SVA_TBS := tb_pe_ptr tb_job_stat
+FORMAL_SVA_tb_pe_ptr := rtl/pkg/fth_pkg.sv rtl/engine/fth_pe_pkg.sv rtl/engine/fth_pe_ptr.sv \
 	dv/formal/fth_pe_ptr_check.sv dv/formal/fth_pe_ptr_bind.sv dv/formal/fth_pe_ptr_env.sv \
 	dv/formal/tb_pe_ptr.sv
+FORMAL_SVA_tb_job_stat := rtl/pkg/fth_pkg.sv rtl/pkg/fth_if_pkg.sv rtl/mem/fth_mem_pkg.sv \
+	rtl/mem/fth_secded_enc.sv rtl/mem/fth_secded_dec.sv rtl/mem/fth_ram_1r1w_cell.sv \
+	rtl/mem/fth_ram_1r1w.sv rtl/top/fth_csr_log.sv rtl/top/fth_csr.sv rtl/top/fth_dma_stat.sv \
+	dv/formal/fth_job_stat_check.sv dv/formal/fth_job_log_check.sv dv/formal/fth_job_bind.sv \
+	dv/formal/fth_job_stat_env.sv dv/formal/tb_job_stat.sv
+FORMAL_DEFINES_tb_pe_ptr := +define+FTH_PROOF_SIZE
+FORMAL_DEFINES_tb_job_stat := +define+FTH_JOB_PROGRESS
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	@fail=0; for p in $(FORMAL_PROJECTS); do \
-	  for t in $(FORMAL_TASKS); do \
+	  case $$p in ptr) tasks="$(FORMAL_TASKS_ptr)";; frame) tasks="$(FORMAL_TASKS_frame)";; \
+	    job) tasks="$(FORMAL_TASKS_job)";; *) echo "formal: $$p: no task list"; fail=1; continue;; esac; \
+	  for t in $$tasks; do \
 	    dir=$(BUILD)/formal/$${p}_$$t; rm -rf $$dir; \
 	    timeout 300 sby -f -d $$dir dv/formal/$$p.sby $$t > $$dir.log 2>&1; \
 	    status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
@@ -157,14 +171,21 @@ formal:
 	      grep -E "summary|ERROR" $$dir/logfile.txt 2>/dev/null | tail -n 20; fail=1; fi; \
 	  done; \
 	done; [ $$fail -eq 0 ]
-	@$(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_pe_ptr --timescale 1ns/1ps \
-	  +define+FTH_PROOF_SIZE -CFLAGS -O1 --Mdir $(BUILD)/formal/sva -o tb_pe_ptr $(FORMAL_SVA_SOURCES) \
-	  > $(BUILD)/formal/sva_build.log 2>&1 || { echo "formal: SVA build failed"; tail -n 30 $(BUILD)/formal/sva_build.log; exit 1; }
-	@$(BUILD)/formal/sva/tb_pe_ptr +seed=1 > $(BUILD)/formal/sva.log 2>&1; rc=$$?; \
-	grep "^tb_pe_ptr:" $(BUILD)/formal/sva.log; \
-	if [ $$rc -eq 0 ] && grep -qx PASS $(BUILD)/formal/sva.log && ! grep -q "%Error" $(BUILD)/formal/sva.log; \
-	then echo "formal: SVA run passed"; \
-	else echo "formal: SVA run FAILED"; grep -m 10 "%Error" $(BUILD)/formal/sva.log; tail -n 5 $(BUILD)/formal/sva.log; exit 1; fi
+	@fail=0; for tb in $(FORMAL_SVA_TBS); do \
+	  case $$tb in tb_pe_ptr) src="$(FORMAL_SVA_tb_pe_ptr)"; def="$(FORMAL_DEFINES_tb_pe_ptr)";; \
+	    tb_job_stat) src="$(FORMAL_SVA_tb_job_stat)"; def="$(FORMAL_DEFINES_tb_job_stat)";; \
+	    *) echo "formal: $$tb: no source list"; fail=1; continue;; esac; \
+	  if ! $(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module $$tb --timescale 1ns/1ps \
+	    $$def -CFLAGS -O1 --Mdir $(BUILD)/formal/sva_$$tb -o $$tb $$src \
+	    > $(BUILD)/formal/$${tb}_build.log 2>&1; then \
+	    echo "formal: $$tb: SVA build FAILED"; tail -n 30 $(BUILD)/formal/$${tb}_build.log; fail=1; continue; fi; \
+	  $(BUILD)/formal/sva_$$tb/$$tb +seed=1 > $(BUILD)/formal/$$tb.log 2>&1; rc=$$?; \
+	  grep "^$$tb:" $(BUILD)/formal/$$tb.log; \
+	  if [ $$rc -eq 0 ] && grep -qx PASS $(BUILD)/formal/$$tb.log && ! grep -q "%Error" $(BUILD)/formal/$$tb.log; \
+	  then echo "formal: $$tb: SVA run passed"; \
+	  else echo "formal: $$tb: SVA run FAILED"; grep -m 10 "%Error" $(BUILD)/formal/$$tb.log; \
+	    tail -n 5 $(BUILD)/formal/$$tb.log; fail=1; fi; \
+	done; [ $$fail -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)
