@@ -255,7 +255,9 @@ log is empty. The thresholds reset to
 false-alarm study on the model and are written by software.
 
 A ring of ``2^SIZE`` entries has indices 0 to ``2^SIZE - 1``. A SIZE above 8
-acts as 8, and 0 gives a one-entry ring. Ring indices and phases are cleared
+acts as 8. Software must program SIZE 1 to 8. A SIZE of 0 gives a ring whose
+only index is 0, so a descriptor ring of that size never holds work and a
+status ring of that size is always full, and its jobs never post. Ring indices and phases are cleared
 only by reset. CONS of a descriptor ring advances, and a search descriptor
 takes its sequence number, when the descriptor has been read into the block.
 Up to two descriptors of each ring are read ahead. A descriptor

@@ -1171,6 +1171,236 @@ Limits
   both harnesses. The frame slice models the PE cycle one cycle after the
   grant, which holds for every flop beat.
 
+Job-accounting proof
+~~~~~~~~~~~~~~~~~~~~
+
+Every job of either ring ends in ``fth_dma_stat``. The search unit and the
+rate matcher offer one status per job on their own request ports, and the
+writer takes one status at a time, writes it as one beat at
+``base + 16 PROD`` of its ring through the write engine, and posts it one
+cycle after the write's done. The post advances the producer index in
+``fth_csr`` whether the write failed or not, and a failed status goes whole
+to ``fth_csr_log``, into the log or, when the log is full, into the holding
+register. We prove with SymbiYosys that this path writes and posts every
+status it takes exactly once, in the slot and phase that follow from the
+number of statuses posted before it, and that no failed status is lost. The
+same properties run as SVA in Verilator.
+
+Harness
+^^^^^^^
+
+``fth_job_stat_env`` contains the real ``fth_dma_stat`` and the real
+``fth_csr``, with ``fth_csr_log`` and the flop RAM of the log, wired as in
+``fth_top``. Nothing is reduced: ring indices of 8 bits, every SIZE value, a
+16-entry log and three error log ports. The status requests, the write
+engine port, APB and the error log ports are free inputs under the rules
+below. Two checkers are bound into the RTL:
+
+- ``fth_job_stat_check`` into ``fth_dma_stat``. It follows the status in
+  flight, the handshakes of its write and the posts of each ring.
+- ``fth_job_log_check`` into ``fth_csr_log``. It counts failed statuses
+  offered and logged, and keeps its own copy of a held status.
+
+Properties
+^^^^^^^^^^
+
+Each property is written twice in its checker, as a clocked assertion of
+one boolean for sby under ``FORMAL``, and otherwise as a concurrent
+assertion with an implication and a message.
+
+=====================  ========  ===============================================
+property               group     holds when
+=====================  ========  ===============================================
+a_take_one             once      the two rings are never taken in one cycle
+a_take_idle            once      a status is taken only with none in flight
+a_request_once         once      one write request per status
+a_data_once            once      one data beat per status
+a_post_once            once      a post follows the request, the beat and the
+                                 done of a status of the same ring, and the
+                                 two rings never post together
+a_post_after_done      once      every done is posted in the next cycle, with
+                                 an error response as well
+a_entry_exact          slot      the beat written is the status taken, with the
+                                 phase of its ring and its job type
+a_entry_address        slot      the request is one beat at ``base + PROD`` of
+                                 the ring at the take
+a_slot_held            slot      PROD and the slot do not move while the status
+                                 is in flight
+a_index_per_post       slot      after n posts of a ring, PROD is
+                                 ``n mod 2^SIZE`` and the phase is that of lap
+                                 ``n / 2^SIZE`` (1 on the first lap)
+a_failed_logged        log       a failed status is offered to the log exactly
+                                 when it posts, and a good one never is
+a_logged_whole         log       the status offered to the log is the one
+                                 written
+a_log_free             log       no failed status is offered while one is held
+a_held_blocks          log       no status of either ring is taken while one is
+                                 held
+a_status_accepted      log       the log never sees a failed status while its
+                                 holding register is busy
+a_status_logged        log       with room in the log, a failed status is pushed
+                                 in its cycle, whole and of kind status write
+a_hold_kept            log       the holding register keeps the status it took
+a_hold_first           log       the held status is the next entry pushed once
+                                 there is room, before any port entry
+a_hold_full            log       the holding register is used only with a full
+                                 log
+a_none_dropped         log       failed statuses offered equal those logged plus
+                                 the one held
+a_take_bound           progress  a status waits at most 19 cycles while its
+                                 ring has room and no status is held
+a_post_bound           progress  a status posts at most 9 cycles after its take
+=====================  ========  ===============================================
+
+Together the once and slot groups say that the n-th status taken on a ring
+is written once, to slot ``n mod 2^SIZE`` with the phase of its lap, and
+advances PROD once. The writer takes the statuses of each port in the order
+that port offers them, which is completion order, so the statuses of a ring
+post in completion order.
+
+``a_writer_tracked`` ties the state, ring, status and address registers of
+``fth_dma_stat`` to the checker's status in flight and rules out a held
+status with a status in flight. It is in every group, because none of the
+groups closes by induction without it.
+
+Input rules
+^^^^^^^^^^^
+
+The assumptions are what the rest of the block guarantees. Where a unit
+asserts the rule itself, its assertion is named.
+
+- Reset is asserted in the first cycle.
+- A status request holds its valid and its status until it is taken
+  (``a_sstat_held`` in ``fth_srch``, ``a_status_stable`` in
+  ``fth_rm_drain``).
+- The write engine gives one done per status write, and only after it has
+  taken the request and the beat. ``fth_dma_wr`` answers bursts in order on
+  ID 0 with one done per request, and ``a_done_expected`` in
+  ``fth_dma_stat`` checks the rule in simulation. It is not proved here.
+- No status is offered and no error is logged while the log RAM scrubs after
+  reset, because no descriptor is fetched during the scrub.
+- The error log ports never send an entry of the status-write kind. Only
+  ``fth_csr_log`` makes such entries, and every source sets a constant kind.
+- APB writes go only to SSR_CONS, ESR_CONS, ERRLOG_POP and the BASE and SIZE
+  registers of the two status rings. CONS and POP can be written at any time
+  with any value. BASE and SIZE are written only while the ring is as reset
+  leaves it (PROD 0, phase 1, nothing in flight), as when software sets a
+  ring up with the block disabled.
+- The progress group alone assumes that the write engine takes the request
+  and the beat after at most 2 stall cycles each, and gives the done after at
+  most 4 idle cycles once both are taken.
+
+The bounds follow from these figures. A status in flight posts at most 9
+cycles after its take (up to 3 cycles to issue, up to 4 to the done, one to
+post). A waiting status can find the other ring's status in flight and then
+lose one alternation to it, so it waits at most 19 cycles. We did not check that either bound is
+reached. A ring of SIZE 0
+is always full under the specification's fullness rule, so its statuses
+never post. The bound applies to rings with room.
+
+Depth and run time
+^^^^^^^^^^^^^^^^^^
+
+Every group is a full proof by k-induction (sby ``prove`` mode). The once,
+slot and log groups run with depth 4 and need all four steps. The progress
+group runs with depth 24, and its induction needs 22 steps, because a
+junk starting state is flushed only after two status flights. Each of the
+first three takes about 2 seconds and the progress group about 25 seconds.
+
+The cover task reaches, within 40 steps: a failed status write, a post that
+wraps a two-entry ring to phase 0, an encode take with a search status
+waiting, both rings waiting on a held status, and a search status waiting on
+a full ring. The last is reached at step 35, after the log RAM scrub and 16
+log entries. The task takes about 25 seconds.
+
+``make formal`` runs these 5 tasks after the 10 pointer-safety tasks, then
+builds and runs both SVA testbenches. The whole target took 105 seconds on
+one core with a second job running beside it. It fails unless every task reports PASS.
+
+Simulation
+^^^^^^^^^^
+
+``tb_job_stat`` drives ``fth_job_stat_env`` for 200,000 cycles with both
+checkers bound and the progress rules in force. The status ports offer
+random statuses, the write engine answers within the progress bounds with
+5 to 45 % failed writes, software frees slots and pops the log at rates
+redrawn every 5,000 cycles, and the other log ports fill the log in some of
+those periods. Rings of 2 to 8 entries are set up after each reset, and
+resets come at random. At seed 1 there are 8,611 search and 11,554 encode
+statuses, 4,169 failed writes of which 2,030 were held, 2,968 lap wraps and
+46,501 cycles of a search status waiting on a full ring. The testbench fails
+if a failed write, a held status, a wrap or a full-ring wait is not
+reached. The run takes under a second.
+
+Planted faults
+^^^^^^^^^^^^^^
+
+We applied each fault below to a copy of the RTL, with ``a_writer_tracked``
+removed from the copy of the checker so that it does not mask the group's
+own properties. Each group that the fault should break ran as a bounded
+check of 40 steps, and ``tb_job_stat`` ran at seed 1 with no limit on the
+number of errors. A bounded check stops at its first failing step, so the
+sby column lists the properties that fail there.
+
+===  ============  =====================================  ====================  ===========================
+id   file          fault                                  failed in sby         failed in simulation
+===  ============  =====================================  ====================  ===========================
+K01  fth_dma_stat  post without waiting for the done      a_post_once,          the same and
+                                                          a_failed_logged       a_post_after_done
+K02  fth_dma_stat  a failed search write does not         a_post_after_done,    the same and
+                   advance SSR_PROD                       a_post_bound          a_failed_logged
+K03  fth_dma_stat  a search status is taken while one     a_held_blocks         the same and a_log_free,
+                   is held                                                      a_status_accepted,
+                                                                                a_hold_kept,
+                                                                                a_none_dropped
+K04  fth_dma_stat  both rings take the search phase       a_entry_exact,        the same
+                                                          a_logged_whole
+K05  fth_dma_stat  the search slot is PROD + 1            a_entry_address       the same
+K06  fth_dma_stat  the write request is never dropped     a_request_once        the same and a_take_bound
+K07  fth_dma_stat  failed encode writes are not logged    a_failed_logged       the same
+K08  fth_dma_stat  the encode ring always wins            a_take_bound          the same
+K09  fth_csr       the phase flips on every post          a_index_per_post      the same
+K10  fth_csr_log   a failed status meeting a full log     a_none_dropped        the same
+                   is dropped
+K11  fth_csr_log   a port entry passes the held status    a_hold_first          the same
+K12  fth_csr       PROD counts past the ring size         a_index_per_post      the same
+K13  fth_dma_stat  SLVERR counts as a good write          a_failed_logged       the same
+K14  fth_dma_stat  a failed write never posts             a_post_after_done,    the same and a_take_bound
+                                                          a_post_bound
+K15  fth_dma_stat  both rings can be taken together       a_take_one            the same
+K16  fth_dma_stat  a status is taken in any state         a_take_idle           the same and a_post_bound
+K17  fth_dma_stat  the data beat is never dropped         a_data_once           the same and a_post_bound
+K18  fth_dma_stat  SSR_PROD advances at the take          a_post_once,          the same
+                                                          a_slot_held
+K20  fth_csr_log   the log counts as full at 15 entries   a_hold_full           the same
+K21  fth_csr_log   a new failed status is logged from     a_status_logged       the same
+                   the holding register
+K22  fth_dma_stat  the search request is sent to the      a_logged_whole        the same
+                   log instead of the written status
+===  ============  =====================================  ====================  ===========================
+
+Every property fails on at least one fault. ``a_hold_kept`` fails only in
+simulation (K03), because no bounded check of K03 got past
+``a_held_blocks``. A fault that rewrites the holding register at every push
+(K19) fails nothing. It cannot change the register in this harness, because
+while a status is held no status is taken, so the status offered to the log
+is the held one.
+
+Limits
+^^^^^^
+
+- The write engine is abstracted to its contract. Record bursts of the
+  search unit can stand ahead of a status in ``fth_dma_wr``, so the post
+  bound at the top level adds their transfer time. The ordering of record
+  writes before their batch's status is not part of this proof.
+- The proof starts at the status request ports. That every accepted batch or
+  encode job offers exactly one status is not proved. It is checked in
+  simulation by ``a_status_per_job`` in ``fth_srch``,
+  ``a_search_status_per_job`` and ``a_encode_status_per_job`` in ``fth_dma``
+  and the scoreboards of the top-level tests.
+- The log RAM contents and the APB read of the head entry are not covered.
+  A pushed entry is checked at the write port of the RAM.
+
 Mutants
 -------
 

@@ -133,8 +133,12 @@ No unit has been placed or routed.
   per row or beat, not RAMs behind a wrapper, because they are written or
   read in many rows per cycle. A flop upset between the check and the
   transfer is not detected.
-- Coverage is not run. Of the formal proofs only pointer safety is built
-  (`make formal`); the job-accounting proof is not.
+- Coverage is not run.
+- The job-accounting proof covers the status path from the status requests
+  to the producer index and the error log (`make formal`). The write
+  engine's done rule is assumed there and checked only in simulation, and
+  that every accepted job offers exactly one status is checked by the RTL
+  assertions and the top-level scoreboards, not proved.
 - The false-alarm figure has little margin. The thresholds reset to 4095,
   which disables them, and about 0.76 CRC passes are expected in 200,000
   noise-only hypotheses at eight RNTIs. Thresholds below 4095 and AL 1 and
