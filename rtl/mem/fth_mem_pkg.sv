@@ -83,4 +83,15 @@ package fth_mem_pkg;
     return name inside {"fakeregfile_128x64", "fakeregfile_64x64", "fakeregfile_32x46"};
   endfunction
 
+  // MACRO GRID
+  // Words are split over rows of macros and code bits over columns. The last
+  // column is padded.
+  function automatic int unsigned grid_rows(input int unsigned words, input string name);
+    return (words + macro_depth(name) - 1) / macro_depth(name);
+  endfunction
+
+  function automatic int unsigned grid_cols(input int unsigned code_width, input string name);
+    return (code_width + macro_width(name) - 1) / macro_width(name);
+  endfunction
+
 endpackage

@@ -19,59 +19,44 @@ module fth_ram_sp
     output logic              o_err_uncorr
 );
 
-  localparam int unsigned CHECK_W = secded_check_width(DATA_W);
-  localparam int unsigned CODE_W = DATA_W + CHECK_W;
+  localparam int unsigned CODE_W = DATA_W + secded_check_width(DATA_W);
 
-  logic               read;
-  logic               write;
-  logic               scrub_r;
-  logic [ ADDR_W-1:0] scrub_addr_r;
-  logic [ ADDR_W-1:0] ram_addr;
-  logic [ DATA_W-1:0] write_data;
-  logic [CHECK_W-1:0] write_check;
-  logic [ CODE_W-1:0] write_code;
-  logic [ CODE_W-1:0] read_code;
-  logic               rvalid_r;
-  logic               corr;
-  logic               uncorr;
+  logic              read;
+  logic              write;
+  logic [ADDR_W-1:0] ram_addr;
+  logic [CODE_W-1:0] write_code;
+  logic [CODE_W-1:0] read_code;
+  logic              rvalid_r;
 
-  // SCRUB
-  // Every reset is followed by WORDS cycles that write zero data with its
-  // check bits to each word in turn, so no stale or random word is ever read
-  // back as an uncorrectable error. The unit must leave the RAM alone
-  // meanwhile.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      scrub_r      <= 1'b1;
-      scrub_addr_r <= '0;
-    end else if (scrub_r) begin
-      scrub_addr_r <= scrub_addr_r + 1'b1;
-      if (32'(scrub_addr_r) == WORDS - 1) scrub_r <= 1'b0;
-    end
-  end
-
-  // ACCESS
-  // Requests are dropped while reset is asserted. A reset in mid-traffic
-  // therefore never writes a word or returns a read.
-  assign read       = i_en & ~i_we & i_rst_n & ~scrub_r;
-  assign write      = (i_en & i_we | scrub_r) & i_rst_n;
-  assign ram_addr   = scrub_r ? scrub_addr_r : i_addr;
-  assign write_data = scrub_r ? '0 : i_wdata;
+  // SCRUB AND SECDED
+  // The scrub address also serves reads, which are held off until it ends.
+  fth_ram_secded #(
+      .WORDS (WORDS),
+      .DATA_W(DATA_W)
+  ) u_secded (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_read      (i_en & ~i_we),
+      .i_write     (i_en & i_we),
+      .i_waddr     (i_addr),
+      .i_wdata     (i_wdata),
+      .o_read      (read),
+      .o_write     (write),
+      .o_waddr     (ram_addr),
+      .o_wcode     (write_code),
+      .i_rcode     (read_code),
+      .i_rvalid    (rvalid_r),
+      .o_rdata     (o_rdata),
+      .o_err_corr  (o_err_corr),
+      .o_err_uncorr(o_err_uncorr)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rvalid_r <= 1'b0;
     else rvalid_r <= read;
   end
 
-  // ENCODE
-  fth_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_enc (
-      .i_data (write_data),
-      .o_check(write_check)
-  );
-
-  assign write_code = {write_check, write_data};
+  assign o_rvalid = rvalid_r;
 
   // STORAGE
   if (MACRO == "") begin : g_flop
@@ -111,102 +96,66 @@ module fth_ram_sp
     endfunction
 `endif
   end else begin : g_macro
-    localparam int unsigned MACRO_DEPTH = macro_depth(MACRO);
     localparam int unsigned MACRO_WIDTH = macro_width(MACRO);
-    localparam int unsigned CELL_ADDR_W = $clog2(MACRO_DEPTH);
-    localparam int unsigned COLS = (CODE_W + MACRO_WIDTH - 1) / MACRO_WIDTH;
-    localparam int unsigned ROWS = (WORDS + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned CELL_ADDR_W = $clog2(macro_depth(MACRO));
+    localparam int unsigned COLS = grid_cols(CODE_W, MACRO);
+    localparam int unsigned ROWS = grid_rows(WORDS, MACRO);
     localparam int unsigned GRID_W = COLS * MACRO_WIDTH;
 
-    if (MACRO_DEPTH == 0 || macro_is_regfile(MACRO)) begin : g_name_check
+    if (macro_depth(MACRO) == 0 || macro_is_regfile(MACRO)) begin : g_name_check
       $error("fth_ram_sp: %s is not a one-port ASAP7 macro", MACRO);
     end
 
-    logic [CELL_ADDR_W-1:0] cell_addr;
-    logic [      ROW_W-1:0] row;
-    logic [      ROW_W-1:0] row_r;
-    logic [     GRID_W-1:0] grid_wdata;
-    logic [     GRID_W-1:0] grid_rdata [ROWS];
-    logic [     GRID_W-1:0] row_rdata;
+    logic [  ROWS-1:0] row_read;
+    logic [  ROWS-1:0] row_write;
+    logic [GRID_W-1:0] grid_wdata;
+    logic [GRID_W-1:0] grid_rdata [ROWS];
 
-    // ROW AND CELL ADDRESS
-    if (ROWS > 1) begin : g_rows
-      assign row       = ram_addr[ADDR_W-1:CELL_ADDR_W];
-      assign cell_addr = ram_addr[CELL_ADDR_W-1:0];
-    end else begin : g_one_row
-      assign row       = '0;
-      assign cell_addr = CELL_ADDR_W'(ram_addr);
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) row_r <= '0;
-      else if (read) row_r <= row;
-    end
+    // Reads and writes share ram_addr, so both halves of the row decode agree.
+    fth_ram_grid #(
+        .WORDS (WORDS),
+        .CODE_W(CODE_W),
+        .MACRO (MACRO)
+    ) u_grid (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_read      (read),
+        .i_raddr     (ram_addr),
+        .i_write     (write),
+        .i_waddr     (ram_addr),
+        .i_wcode     (write_code),
+        .o_row_read  (row_read),
+        .o_row_write (row_write),
+        .o_grid_wdata(grid_wdata),
+        .i_grid_rdata(grid_rdata),
+        .o_rcode     (read_code)
+    );
 
     // MACRO GRID
     // Stored bit b of word a sits in g_row[a / MACRO_DEPTH].g_col[b / MACRO_WIDTH]
     // at word a % MACRO_DEPTH, bit b % MACRO_WIDTH. Simulation reaches it through
     // u_cell.g_macro.u_macro.flip_bit() and peek().
-    assign grid_wdata = GRID_W'(write_code);
-
     for (genvar r = 0; r < ROWS; r++) begin : g_row
-      logic select;
-
-      assign select = (row == ROW_W'(r));
-
       for (genvar c = 0; c < COLS; c++) begin : g_col
         fth_ram_sp_cell #(
             .MACRO(MACRO)
         ) u_cell (
             .i_clk  (i_clk),
-            .i_ce   ((read | write) & select),
+            .i_ce   (row_read[r] | row_write[r]),
             .i_we   (write),
-            .i_addr (cell_addr),
+            .i_addr (CELL_ADDR_W'(ram_addr)),
             .i_wdata(grid_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .o_rdata(grid_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
       end
     end
-
-    // READ MUX
-    assign row_rdata = grid_rdata[row_r];
-    assign read_code = row_rdata[CODE_W-1:0];
-
-    if (GRID_W > CODE_W) begin : g_pad
-      logic unused_pad;
-
-      assign unused_pad = ^row_rdata[GRID_W-1:CODE_W];
-    end
   end
-
-  // DECODE
-  fth_secded_dec #(
-      .DATA_W(DATA_W)
-  ) u_dec (
-      .i_data  (read_code[DATA_W-1:0]),
-      .i_check (read_code[CODE_W-1:DATA_W]),
-      .o_data  (o_rdata),
-      .o_corr  (corr),
-      .o_uncorr(uncorr)
-  );
-
-  assign o_rvalid     = rvalid_r;
-  assign o_err_corr   = rvalid_r & corr;
-  assign o_err_uncorr = rvalid_r & uncorr;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_addr_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en |-> 32'(i_addr) < WORDS)
   else $error("fth_ram_sp: address %0d out of range", i_addr);
-
-  a_err_exclusive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_err_corr && o_err_uncorr));
-
-  a_no_access_in_scrub :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scrub_r |-> !i_en)
-  else $error("fth_ram_sp: access to word %0d during the scrub", i_addr);
 `endif
 
 endmodule
