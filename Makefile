@@ -149,6 +149,7 @@ FORMAL_SVA_tb_pe_ptr := rtl/pkg/fth_pkg.sv rtl/engine/fth_pe_pkg.sv rtl/engine/f
 	dv/formal/tb_pe_ptr.sv
 FORMAL_SVA_tb_job_stat := rtl/pkg/fth_pkg.sv rtl/pkg/fth_if_pkg.sv rtl/mem/fth_mem_pkg.sv \
 	rtl/mem/fth_secded_enc.sv rtl/mem/fth_secded_dec.sv rtl/mem/fth_ram_1r1w_cell.sv \
+	rtl/mem/fth_ram_secded.sv rtl/mem/fth_ram_grid.sv \
 	rtl/mem/fth_ram_1r1w.sv rtl/top/fth_csr_log.sv rtl/top/fth_csr.sv rtl/top/fth_dma_stat.sv \
 	dv/formal/fth_job_stat_check.sv dv/formal/fth_job_log_check.sv dv/formal/fth_job_bind.sv \
 	dv/formal/fth_job_stat_env.sv dv/formal/tb_job_stat.sv

@@ -210,7 +210,7 @@ module fth_job_stat_env
 
   // No descriptor is fetched while the memories scrub after reset, so no
   // status is offered and no error is logged before the log RAM is ready.
-  assign quiet_legal = !u_csr.u_log.u_ram.scrub_r ||
+  assign quiet_legal = !u_csr.u_log.u_ram.u_secded.scrub_r ||
       (!i_sreq_valid && !i_ereq_valid && i_log_valid == '0);
 
   always_comb begin

@@ -30,6 +30,8 @@ rtl/mem/fth_mem_pkg.sv
 rtl/mem/fth_secded_enc.sv
 rtl/mem/fth_secded_dec.sv
 rtl/mem/fth_ram_1r1w_cell.sv
+rtl/mem/fth_ram_secded.sv
+rtl/mem/fth_ram_grid.sv
 rtl/mem/fth_ram_1r1w.sv
 rtl/top/fth_csr_log.sv
 rtl/top/fth_csr.sv
@@ -46,6 +48,8 @@ fth_mem_pkg.sv
 fth_secded_enc.sv
 fth_secded_dec.sv
 fth_ram_1r1w_cell.sv
+fth_ram_secded.sv
+fth_ram_grid.sv
 fth_ram_1r1w.sv
 fth_csr_log.sv
 fth_csr.sv

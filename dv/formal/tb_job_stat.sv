@@ -127,7 +127,7 @@ module tb_job_stat;
     end
     #0.5;
     apb_idle();
-    while (u_env.u_csr.u_log.u_ram.scrub_r) begin
+    while (u_env.u_csr.u_log.u_ram.u_secded.scrub_r) begin
       @(posedge clk);
       #0.5;
     end
