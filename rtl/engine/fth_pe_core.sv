@@ -298,7 +298,7 @@ module fth_pe_core
 
   // BEATS IN FLIGHT
   // A beat counts from its grant through its PE cycle, when its writes land.
-  // Its leaf statistics land one cycle later. An op left unfinished by an
+  // Its leaf statistics land two cycles later. An op left unfinished by an
   // aborted frame releases the macros as soon as the frame stops asking.
   logic [NUM_FRAMES-1:0][5:0] inflight_r;
 

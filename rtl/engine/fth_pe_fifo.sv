@@ -1,7 +1,8 @@
 // Small first-in first-out queue on flops for engine control.
 module fth_pe_fifo #(
     parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 2
+    parameter int unsigned DEPTH = 2,
+    parameter int unsigned SPARE = 0   // entries left when o_full rises
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -21,11 +22,13 @@ module fth_pe_fifo #(
   logic [PTR_W-1:0] head_r;
   logic [PTR_W-1:0] tail_r;
   logic [COUNT_W-1:0] count_r;
+  logic filled;
   logic push;
   logic pop;
 
-  assign push = i_push & ~o_full;
-  assign pop  = i_pop & o_valid;
+  assign filled = (32'(count_r) == DEPTH);
+  assign push = i_push & ~filled;
+  assign pop = i_pop & o_valid;
 
   function automatic logic [PTR_W-1:0] advance(input logic [PTR_W-1:0] index);
     return (32'(index) == DEPTH - 1) ? '0 : index + PTR_W'(1);
@@ -47,14 +50,14 @@ module fth_pe_fifo #(
     if (push) entry_r[tail_r] <= i_data;
   end
 
-  assign o_full  = (32'(count_r) == DEPTH);
+  assign o_full  = (32'(count_r) >= DEPTH - SPARE);
   assign o_valid = (count_r != '0);
   assign o_data  = entry_r[head_r];
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_push |-> !o_full)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_push |-> !filled)
   else $error("fth_pe_fifo: push while full");
 
   a_no_underflow :

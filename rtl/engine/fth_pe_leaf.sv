@@ -33,7 +33,7 @@ module fth_pe_leaf
 );
 
   localparam int unsigned KEY_W = MAG_W + POS_W;
-  localparam int unsigned R0_DEPTH = 4;
+  localparam int unsigned R0_DEPTH = 5;
 
   typedef logic [CHUNK-1:0][KEY_W-1:0] keys_t;
 
@@ -87,7 +87,38 @@ module fth_pe_leaf
     return k;
   endfunction
 
-  // SORT AND CHUNK SUMS IN THE PE CYCLE
+  // PE OUTPUTS
+  // The PE outputs are registered ahead of the sort, because the partial-sum
+  // read, the PE and the sort do not fit one cycle together.
+  logic                   s0_valid_r;
+  logic   [  FRAME_W-1:0] s0_frame_r;
+  feed_e                  s0_feed_r;
+  logic   [  STAGE_W-1:0] s0_stage_r;
+  logic   [   BEAT_W-1:0] s0_chunk_r;
+  logic                   s0_first_r;
+  logic                   s0_last_r;
+  logic   [LIST_SIZE-1:0] s0_live_r;
+  chunk_t [LIST_SIZE-1:0] s0_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s0_valid_r <= 1'b0;
+    else s0_valid_r <= i_valid & (i_feed != FEED_NONE) & ~i_init[i_frame];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      s0_frame_r <= i_frame;
+      s0_feed_r  <= i_feed;
+      s0_stage_r <= i_stage;
+      s0_chunk_r <= i_chunk;
+      s0_first_r <= i_first;
+      s0_last_r  <= i_last;
+      s0_live_r  <= i_live;
+      s0_out_r   <= i_out;
+    end
+  end
+
+  // SORT AND CHUNK SUMS
   keys_t [LIST_SIZE-1:0] chunk_keys;
   logic [LIST_SIZE-1:0][PEN_W-1:0] chunk_pen0;
   logic [LIST_SIZE-1:0][PEN_W-1:0] chunk_pen1;
@@ -95,7 +126,7 @@ module fth_pe_leaf
 
   always_comb begin
     int unsigned lanes;
-    lanes = (i_stage >= STAGE_W'(4)) ? CHUNK : (1 << (32'(i_stage) - 1));
+    lanes = (s0_stage_r >= STAGE_W'(4)) ? CHUNK : (1 << (32'(s0_stage_r) - 1));
     for (int p = 0; p < LIST_SIZE; p++) begin
       keys_t keys;
       chunk_pen0[p] = '0;
@@ -104,10 +135,10 @@ module fth_pe_leaf
       for (int k = 0; k < CHUNK; k++) begin
         logic signed [LLR_W-1:0] value;
         logic [MAG_W-1:0] mag;
-        value = i_out[p][k];
+        value = s0_out_r[p][k];
         mag   = value[LLR_W-1] ? MAG_W'(-value) : value[MAG_W-1:0];
         if (k < lanes) begin
-          keys[k] = {mag, POS_W'(32'(i_chunk) * CHUNK + k)};
+          keys[k] = {mag, POS_W'(32'(s0_chunk_r) * CHUNK + k)};
           chunk_hard[p][k] = value[LLR_W-1];
           if (value[LLR_W-1]) chunk_pen0[p] = chunk_pen0[p] + PEN_W'(mag);
           else chunk_pen1[p] = chunk_pen1[p] + PEN_W'(mag);
@@ -133,17 +164,17 @@ module fth_pe_leaf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
-    else s1_valid_r <= i_valid & (i_feed != FEED_NONE) & ~i_init[i_frame];
+    else s1_valid_r <= s0_valid_r & ~i_init[s0_frame_r];
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      s1_frame_r <= i_frame;
-      s1_feed_r  <= i_feed;
-      s1_chunk_r <= i_chunk;
-      s1_first_r <= i_first;
-      s1_last_r  <= i_last;
-      s1_live_r  <= i_live;
+    if (s0_valid_r) begin
+      s1_frame_r <= s0_frame_r;
+      s1_feed_r  <= s0_feed_r;
+      s1_chunk_r <= s0_chunk_r;
+      s1_first_r <= s0_first_r;
+      s1_last_r  <= s0_last_r;
+      s1_live_r  <= s0_live_r;
       s1_keys_r  <= chunk_keys;
       s1_pen0_r  <= chunk_pen0;
       s1_pen1_r  <= chunk_pen1;
@@ -215,20 +246,24 @@ module fth_pe_leaf
       else if (i_stats_clear[f]) stats_valid_r <= 1'b0;
     end
 
-    // The last merge is passed on in its own cycle, so the path request does
-    // not wait for the register.
-    assign o_stats_valid[f] = stats_valid_r | done_leaf;
-    assign o_stats[f] = done_leaf ? merged : acc_r[f];
-    assign o_busy[f] = s1_valid_r & (s1_frame_r == FRAME_W'(f));
+    // fth_path and the decisions take the registered statistics, because the
+    // merge and the metric update of fth_path do not fit one cycle together.
+    assign o_stats_valid[f] = stats_valid_r;
+    assign o_stats[f] = acc_r[f];
+    assign o_busy[f] = (s0_valid_r & (s0_frame_r == FRAME_W'(f))) |
+        (s1_valid_r & (s1_frame_r == FRAME_W'(f)));
 
     // Dead paths offer no penalty.
     always_comb begin
       for (int p = 0; p < LIST_SIZE; p++) r0_pen[p] = s1_live_r[p] ? merged[p].pen0 : '0;
     end
 
+    // A penalty lands four cycles after its op checks o_r0_full, when the next
+    // rate-0 op may already have checked, so the flag rises one entry early.
     fth_pe_fifo #(
         .WIDTH(LIST_SIZE * PEN_W),
-        .DEPTH(R0_DEPTH)
+        .DEPTH(R0_DEPTH),
+        .SPARE(1)
     ) u_r0_fifo (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -245,6 +280,9 @@ module fth_pe_leaf
 `ifndef SYNTHESIS
     a_stats_consumed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) done_leaf |-> !stats_valid_r);
+
+    a_stats_held_at_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stats_clear[f] |-> stats_valid_r);
 `endif
   end
 

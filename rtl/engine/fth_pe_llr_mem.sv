@@ -22,7 +22,7 @@ module fth_pe_llr_mem
     output chunk_t    [LIST_SIZE-1:0] o_slot_b,
     output chunk_t                    o_ch_a,
     output chunk_t                    o_ch_b,
-    output logic                      o_rd_err,
+    output logic                      o_rd_err,      // one cycle after the read
 
     // Writes of one chunk per slot
     input logic                   i_wr_en,
@@ -150,9 +150,20 @@ module fth_pe_llr_mem
     assign unused_rvalid = rvalid;
   end
 
+  // READ ERROR
+  // The parity check ends late in the issue cycle, so the error is registered
+  // and the sequencer fails the frame one cycle later. Only reads granted to
+  // this frame raise it, because fth_flop_par gates the check by its read.
+  logic rd_err_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rd_err_r <= 1'b0;
+    else rd_err_r <= (|err) | (|ch_err);
+  end
+
   assign o_ch_a   = ch_data[ch_lo];
   assign o_ch_b   = ch_data[ch_hi];
-  assign o_rd_err = (|err) | (|ch_err);
+  assign o_rd_err = rd_err_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -163,6 +174,9 @@ module fth_pe_llr_mem
   a_write_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_en |-> i_wr_stage < STAGE_W'(FLOP_STAGES));
+
+  a_rd_err_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_err |-> $past(i_rd_en));
 
   a_read_write_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

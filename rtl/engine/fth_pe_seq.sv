@@ -244,23 +244,28 @@ module fth_pe_seq
   // EARLY STOP
   // A frame whose paths are all flagged stops, unless that leaf was its last.
   // The flags arrive a few cycles after the leaf, so the stop waits until the
-  // frame moves on to anything other than OP_END.
+  // frame moves on to anything other than OP_END. That move depends on the
+  // beat grant, so the stop is registered and the frame fails one cycle after
+  // it, which keeps the grant out of the fth_path reset.
   logic moved_r;
   logic failed_pending_r;
   logic moving;
+  logic stop_r;
 
   assign moving = (op_ready & i_beat_grant) | o_comb;
-  assign early_stop = (i_all_failed & moved_r) | (failed_pending_r & moving);
+  assign early_stop = (i_all_failed & moved_r) | stop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       moved_r          <= 1'b1;
       failed_pending_r <= 1'b0;
+      stop_r           <= 1'b0;
     end else begin
       if (o_leaf_end) moved_r <= 1'b0;
       else if (moving) moved_r <= 1'b1;
       if (i_all_failed && !moved_r) failed_pending_r <= 1'b1;
       else if (o_leaf_end) failed_pending_r <= 1'b0;
+      stop_r <= failed_pending_r & moving;
     end
   end
 
@@ -452,6 +457,9 @@ module fth_pe_seq
 
   a_requests_at_dispatch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_load_req && o_prog_req);
+
+  a_stop_after_move :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_r |-> $past(moving));
 
   a_result_after_grants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_res_valid |-> !o_load_req && !o_prog_req);
