@@ -1600,15 +1600,20 @@ not copied.
 Leaves
 ~~~~~~
 
-The F or G that produces a leaf carries the leaf type. In its PE cycle each
-path's chunk is sorted by ``(|a|, i)`` and its sums of ``|a|`` over negative
-and over other values are formed. In the next cycle the chunk list is merged
+The F or G that produces a leaf carries the leaf type. The leaf statistics
+unit registers the PE outputs of every beat. In the next cycle each path's
+chunk is sorted by ``(|a|, i)`` and its sums of ``|a|`` over negative and over
+other values are formed. In the cycle after that the chunk list is merged
 with the running list of the leaf (the lowest eight of two sorted lists by a
-bitonic merge). The merge result of the last beat goes straight to fth_path,
-so the request leaves two cycles after the last beat is issued.
+bitonic merge) and the result is registered. fth_path and the decisions both
+read that register, so the path request leaves four cycles after the last
+beat is issued.
 
-- Rate-0 penalties wait in a four-entry queue per frame and go to fth_path in
-  leaf order, ahead of the next leaf with splits.
+- Rate-0 penalties wait in a queue of five entries per frame and go to
+  fth_path in leaf order, ahead of the next leaf with splits. The queue
+  reports full at four entries. A penalty is counted four cycles after its op
+  checks the flag, and the next rate-0 op can check it three cycles after the
+  first, so one entry is kept for a penalty still in the pipeline.
 - At fth_path's done, each survivor's decisions are formed from the hard
   decisions of its node-start path, the flipped positions and, for SPC, the
   parity fix. They are written to the partial sums, the pointers are remapped,
@@ -1637,6 +1642,15 @@ thresholded winner is traced back. A frame stops early when fth_crc reports
 every path flagged after a leaf that is not the last; the flags arrive a few
 cycles after the leaf, so the stop takes effect when the frame moves past any
 instruction other than ``OP_END``.
+
+A parity error on a channel or stage 0 to 6 read is registered in
+``fth_pe_llr_mem``, and the sequencer fails the frame one cycle after the
+read. The check is gated by the read enable of the frame, so only reads
+granted to that frame raise it. The early stop is registered in the same way.
+The frame fails one cycle after it moves past the flagged leaf, so the beat
+grant does not reach the fth_path reset. In both cases one more beat of the
+failing frame can issue before it stops, and the abort drains it like any
+other beat.
 
 Every abnormal end drains the frame's beats, its load and any final choice or
 traceback in progress, resets the frame in fth_path and cancels its program
@@ -1680,7 +1694,7 @@ zero RNTI index, metric and bits, and keeps its slot, hypothesis, K and
 ``err_corr``. A result that is on the port in the flush cycle stands, because
 a valid result must not change until it is taken. The mark is cleared when
 the result is taken or the frame starts again. It adds a multiplexer to the
-result path and no register, so the latency test still measures 821 cycles.
+result path and no register, so it costs no cycle of latency.
 
 Without the mark, a finished result that waited behind the other frame's
 kept its decoded outcome through the flush. This broke the rule that every
@@ -1776,9 +1790,9 @@ restart.
 
 With seeds 1, 2 and 3 each run makes 32 restarts and passes every check. The
 first cycle with ``o_restart_busy`` low comes 35 to 63 cycles after the pulse
-(35 when nothing but the scrub is owed). The latency test still measures 821 cycles for N = 512,
-K = 164 on an idle engine, because the restart unit adds no register to the
-datapath and only a multiplexer to the ports.
+(35 when nothing but the scrub is owed). The restart unit adds no register to
+the datapath and only a multiplexer to the ports, so it costs no cycle of
+decode latency.
 
 Latency budget
 --------------
@@ -1801,34 +1815,41 @@ phase (A = 140, AL 8)                            cycles
 dispatch, program start, channel LLR load        38
 F and G data cycles, eight PEs per path          336
 dependent F and G latency                        59
-leaf preparation and path request                68
+leaf preparation and path request                136
 split steps, two-cycle loop                      224
 leaf end (fth_path done, decisions, next op)     68
 Comb                                             23
 final choice and traceback, two leaves a cycle   26
-total (target 900)                               842
+total (target 900)                               910
 ===============================================  ======
 
-The model gives 842 cycles at AL 16, 809 for A = 140 at AL 4 and 710 for
-A = 100 at AL 4. The engine testbench measured 821, 821, 789 and 693 cycles
-from dispatch to result for the same four codes on an idle engine without
-stalls (35 cycles of that before the first beat, with the testbench's load
-timing).
+The model gives 910 cycles at AL 16, 875 for A = 140 at AL 4 and 764 for
+A = 100 at AL 4, so ``make cycles`` fails its 900-cycle check. The engine
+testbench measures 872, 872, 838 and 733 cycles from dispatch to result for
+the same four codes on an idle engine without stalls (``make test-engine``,
+``latency``). The model charges four cycles of leaf preparation (PE
+register, sort, merge register and the path request) to every leaf with
+splits. In the engine a path request often waits for the previous leaf's CRC
+update or for rate-0 penalties in any case, so the two pipeline registers
+that the timing fixes added cost 51 cycles on the worst code, not the 68 that
+the model adds. The model was 842 cycles and the engine 821 before those
+registers.
 
-The plan's table summed to 918 cycles. These changes bring the count under
+The plan's table summed to 918 cycles. These changes bring the engine under
 the target:
 
 - SPC nodes take ``min(L, M) - 1`` splits, which gives 112 split steps
   instead of 136.
 - The bit memory is split into even and odd leaves and the traceback follows
-  two leaves per cycle. One leaf per cycle would give 859 cycles.
+  two leaves per cycle. One leaf per cycle would add 17 cycles.
 - The op after a rate-0 leaf issues without waiting for it, and the rate-0
   penalty reaches fth_path later through its queue.
-- Leaf statistics are sorted in the PE cycle of the producing op and merged in
-  the next, and the merged result goes to fth_path without a register.
+- Leaf statistics are sorted in the cycle after the PE output and merged in
+  the next, and the path request leaves from the merge register.
 
-Regrouping the PEs while fewer than eight paths live would give 754 cycles on
-every stage and 828 on the flop stages alone (``--regroup``). It is not built.
+Regrouping the PEs while fewer than eight paths live would give 822 cycles on
+every stage and 896 on the flop stages alone in the model (``--regroup``). It
+is not built.
 
 fth_srch
 --------
