@@ -99,8 +99,10 @@ First review
      - high
      - Regrouping, leaf work during the producing F or G, folded Comb, a
        two-cycle split loop. A cycle model precedes the engine RTL.
-     - ``make cycles`` (842 cycles modelled) and ``tb_engine`` test
-       ``latency`` (821 cycles measured).
+     - ``tb_engine`` test ``latency``: 872 cycles measured, after the leaf
+       pipeline registers of the timing fixes. ``make cycles`` models 910
+       cycles with them and fails its check (``design.rst``, latency
+       budget).
    * - 11
      - One wide RAM per frame and stage costs about seven times the macro
        area of its data.
@@ -147,8 +149,9 @@ Second review
        engine RTL. The bit memory is split into even and odd leaves for a
        two-leaf traceback, and R0 metric updates overlap the next operation
        (``design.rst``, latency budget).
-     - ``make cycles`` (842 cycles) and ``tb_engine`` test ``latency`` (821
-       cycles for N = 512, K = 164).
+     - ``tb_engine`` test ``latency``: 872 cycles for N = 512, K = 164.
+       ``make cycles`` gave 842 cycles before the timing fixes and 910
+       after, above the measured figure and the target.
    * - B2
      - With a 2-bit tag, batches 4 to 7 failing and batch 8 being accepted,
        batch 4's late LLRs are stored as batch 8's candidates.
