@@ -2266,12 +2266,22 @@ states it. A job with ``axi_err`` has no payload beats. Any other job has
 ``pay_beats`` beats. An illegal job's beats are taken and dropped.
 
 A legal payload is stored moved up by ``z = (-A) mod 128`` bit positions, so
-that ``a_(A-1)`` ends a 128-bit word. fth_enc_crc forms each aligned word
-from the current and previous beats and runs CRC6 (A of 12 to 19) or CRC11
-(A from 20) over all 128 bits in the same cycle. The zeros ahead of a_0 leave
-the register unchanged, so no beat needs a bit mask. One cycle after the last
-beat the parity bits are written, ``p_0`` in bit 0, as the word after the
-payload. Bit t of c then sits at position ``z + t`` of the slot.
+that ``a_(A-1)`` ends a 128-bit word. fth_enc_crc forms each aligned word from
+the current and previous beats and registers it (``aligned_r``). In the next
+cycle the word is written to the payload buffer and folded into CRC6 (A of 12
+to 19) or CRC11 (A from 20), all 128 bits at once. The zeros ahead of a_0
+leave the CRC register unchanged, and no beat needs a bit mask. The parity
+bits are written one cycle after the last payload word, ``p_0`` in bit 0, as
+the word after the payload. Bit t of c then sits at position ``z + t`` of the
+slot.
+
+We keep the shift and the fold in separate cycles because together they failed
+setup at WC in the flat fth_top netlist (-0.275 ns on 11 endpoints, 55 cells
+from ``shift_r`` to ``crc11_state_r``). Each bit of the next CRC state is the
+parity of a fixed row of state and data bits. The rows are computed at
+elaboration from the bit-serial CRC step on single-bit inputs, which is valid
+because the CRC is linear. Mapped as written, the serial step became a chain
+of about 40 cells, while the parity trees are 11 cells deep.
 
 The payload buffer is two ``fth_ram_1r1w`` of 18 words of 64 bits with
 SECDED, one for the even and one for the odd halves of each word. A slot is
@@ -2367,7 +2377,7 @@ Timing
 ~~~~~~
 
 From a header taken with every ready high and a one-cycle mask answer, the
-last codeword beat of an N = 1,024 job leaves after 49 cycles. Within a frame
+last codeword beat of an N = 1,024 job leaves after 50 cycles. Within a frame
 the codeword leaves at 64 bits a cycle. Back to back, twenty N = 1,024 jobs
 give 49.8 bits a cycle, because a job waits for its row bank until the
 codeword before the previous one has been sent.
@@ -2409,11 +2419,11 @@ below is from seed 1.
 =============================================  ===============================
 result                                         value
 =============================================  ===============================
-jobs accepted, headers, codewords              792, 788, 556
-parity-check codewords, with the weight rule   129, 77
+jobs accepted, headers, codewords              795, 790, 541
+parity-check codewords, with the weight rule   140, 91
 rate within a frame, ready high                64.0 bits of d a cycle
 rate over twenty N = 1,024 jobs                49.8 bits of d a cycle
-header to last beat, N = 1,024                 49 cycles
+header to last beat, N = 1,024                 50 cycles
 =============================================  ===============================
 
 The bank check has no test of its own, because the testbench has no
@@ -2422,10 +2432,11 @@ backdoor into the row banks.
 Synthesis
 ~~~~~~~~~
 
-The OpenROAD flow with the settings of ``syn/config.mk`` and a unit entry
-for ``fth_enc`` gives 58,770 cells (7,700 um2) and a worst setup slack of
-+0.303 ns at the slow corner before placement, through the alignment and
-CRC11 of fth_enc_crc (42 cells). It has not been placed.
+``make synth DESIGN=fth_enc`` gives 58,306 cells (7,640 um2) and a worst
+setup slack of +1.072 ns at the slow corner before placement, from
+``i_ejob`` to ``slot_next_r`` (21 cells). The fold from ``aligned_r`` to
+``crc11_state_r`` has +2.004 ns and the shift from ``shift_r`` to
+``aligned_r`` +1.799 ns (18 cells). It has not been placed.
 
 fth_rm
 ------
