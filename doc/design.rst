@@ -2898,8 +2898,8 @@ late_llrs       stale beats of 4 failed batches dropped
 llr_errors      8 hypotheses with HYP_LLR_ERROR
 abort           JOB_ABORTED with 60 of 64 hypotheses aborted
 ingest_rate     96 % and 99 % of cycles with a beat taken
-throughput      64 hypotheses finish 4,556 cycles after the last LLR, and
-                one hypothesis of A = 140 at AL 8 or AL 16 alone takes 895
+throughput      64 hypotheses finish 4,839 cycles after the last LLR, and
+                one hypothesis of A = 140 at AL 8 or AL 16 alone takes 947
                 cycles from the last LLR to the record write
 reset           SCRUB_BUSY for 2,048 cycles, a doorbell during the scrub
                 acted on after it, then a correct batch
@@ -2924,18 +2924,18 @@ test               result with seed 1
 =================  ===========================================================
 perf_engine_bound  64 hypotheses of A = 140 (AL 8 and AL 16), all LLRs landed
                    with ENGINE_EN at 0, then every engine enabled. The last
-                   record is written 9,077 cycles after the last LLR (limit
+                   record is written 9,402 cycles after the last LLR (limit
                    16,000). A hypothesis on the second frame of a busy engine
-                   takes up to 1,459 cycles from dispatch to result.
+                   takes up to 1,481 cycles from dispatch to result.
 perf_mixed         64 hypotheses of A = 81 to 84 on 16 candidates of AL 1 to
                    16, 16 programs compiled from a cold store, noiseless. The
-                   last record is written 7,172 cycles after the last LLR
+                   last record is written 7,388 cycles after the last LLR
                    (limit 16,000).
-perf_latency       A = 140 at AL 8 and at AL 16 on an idle engine, 828 cycles
+perf_latency       A = 140 at AL 8 and at AL 16 on an idle engine, 879 cycles
                    from dispatch to result for each (limit 900)
-perf_supply        in the perf_engine_bound run, 2,561 of 59,214 frame cycles
-                   (4.3 %) are instruction-supply stalls, and the queue is
-                   empty in 4,211 (7.1 %). A frame waits 102 cycles on average
+perf_supply        in the perf_engine_bound run, 2,223 of 61,291 frame cycles
+                   (3.6 %) are instruction-supply stalls, and the queue is
+                   empty in 4,602 (7.5 %). A frame waits 106 cycles on average
                    and 319 at most from its program request to its first
                    instruction.
 =================  ===========================================================

@@ -86,14 +86,14 @@ First review
      - The 900-cycle target applies to an idle engine. Dispatch prefers idle
        engines, loads run four at once and siblings share one read.
      - ``tb_engine`` test ``latency`` (idle engine); ``tb_top`` test
-       ``perf_engine_bound`` reports up to 1,459 cycles on a second frame.
+       ``perf_engine_bound`` reports up to 1,481 cycles on a second frame.
    * - 9
      - Four engines near the leaves need about one instruction per cycle
        each from a one-port store.
      - medium
      - Wide store words and a prefetch FIFO per frame.
      - ``tb_frz`` supply test (0.977 words per cycle to one frame);
-       ``tb_top`` test ``perf_supply`` (4.3 % of frame cycles stalled).
+       ``tb_top`` test ``perf_supply`` (3.6 % of frame cycles stalled).
    * - 10
      - The latency budget was miscounted (split steps, leaf reads, fill).
      - high

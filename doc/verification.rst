@@ -195,16 +195,16 @@ hand-made descriptors, beats and decode results.
      - design review 9
      - passes on seed 1 (``make test-top_perf``)
 
-The throughput test measured 4,556 cycles from the last LLR until the 64
-hypotheses finished, and 895 cycles from the last LLR to the record write of
+The throughput test measured 4,839 cycles from the last LLR until the 64
+hypotheses finished, and 947 cycles from the last LLR to the record write of
 one worst code.
 
-The ``perf`` tests give 9,077 cycles from the last LLR to the last record in
-the engine-bound case (a second frame takes up to 1,459 cycles from dispatch
-to result), 7,172 cycles for the mixed batch with a cold store, 828 cycles
+The ``perf`` tests give 9,402 cycles from the last LLR to the last record in
+the engine-bound case (a second frame takes up to 1,481 cycles from dispatch
+to result), 7,388 cycles for the mixed batch with a cold store, 879 cycles
 from dispatch to result for A = 140 at AL 8 and at AL 16 through the top
-level, and 2,561 instruction-supply stall cycles in 59,214 frame cycles
-(4.3 %).
+level, and 2,223 instruction-supply stall cycles in 61,291 frame cycles
+(3.6 %).
 
 Running
 ~~~~~~~

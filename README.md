@@ -96,15 +96,15 @@ clause.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 821 cycles (engine), 828 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
-| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,556 cycles decoding while LLRs arrive, 9,077 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
-| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,172 cycles | `make test-top_perf` (perf_mixed) |
-| instruction-supply stalls in the engine-bound run | none stated | 4.3 % of frame cycles | `make test-top_perf` (perf_supply) |
+| dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 872 cycles (engine), 879 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
+| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,839 cycles decoding while LLRs arrive, 9,402 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
+| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,388 cycles | `make test-top_perf` (perf_mixed) |
+| instruction-supply stalls in the engine-bound run | none stated | 3.6 % of frame cycles | `make test-top_perf` (perf_supply) |
 | LLR ingest at AL 16 while four engines load | 1 beat per cycle | 1.000 beats per cycle | `make test-llr` |
 | LLR ingest at the top level | 1 beat per cycle | 96 % and 99 % of cycles | `make test-top_main` (ingest_rate) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
-| doorbell to last beat, N = 1,024, E = 8,192 | none stated | 429 cycles | `make test-top_enc` (enc_throughput) |
+| doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
 | UCI vectors bit-identical through `fth_top` | every vector | 867 of 867, and 5,000 of 5,000 random (A, E) | `make test-top_enc` (enc_vectors), `make enc-sweep` |
 | injection to posted error | 2,000 cycles | 359 cycles at most (memory errors, watchdog, AXI errors) | `make test-top_ras` |
 | scrub after reset | covers every RAM | 2,048 cycles | `make test-top_ras` (ras_reset) |
