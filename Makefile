@@ -54,7 +54,7 @@ PROOF_BUILDS := fth_path:rtl/fth_path_crc.f:proof \
                 fth_crc:rtl/fth_path_crc.f:proof \
                 fth_pe:rtl/fth_engine.f:proof
 
-.PHONY: all lint test elab vectors cycles mutants mutants-draw formal clean
+.PHONY: all lint test elab vectors cycles mutants mutants-draw formal test-coverage clean
 
 all: lint test elab
 
@@ -68,7 +68,7 @@ lint:
 	       -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.verilator.log 2>&1; \
 	  then echo "lint: $$name: verilator clean"; \
 	  else echo "lint: $$name: verilator FAILED"; cat $(BUILD)/lint/$$name.verilator.log; fail=1; fi; \
-	  if $(SLANG) --quiet $$defines --top $$top -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.slang.log 2>&1; \
+	  if $(SLANG) --quiet -Werror $$defines --top $$top -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.slang.log 2>&1; \
 	  then echo "lint: $$name: slang clean"; \
 	  else echo "lint: $$name: slang FAILED"; cat $(BUILD)/lint/$$name.slang.log; fail=1; fi; \
 	done; exit $$fail
@@ -192,7 +192,18 @@ clean:
 	rm -rf $(BUILD)
 
 # CI: the README's test command
-ci: lint test elab mutants-ci formal
+ci: lint elab test-coverage mutants-ci formal
+
+# The plain tests and the coverage run build their testbenches apart, so they
+# run side by side and the coverage output is summed up after the tests.
+test-coverage:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory coverage > $(BUILD)/coverage.log 2>&1 & pid=$$!; \
+	$(MAKE) --no-print-directory test; status=$$?; \
+	wait $$pid || status=1; \
+	grep -E '^coverage:|^test .*FAILED|passed, [0-9]+ failed' $(BUILD)/coverage.log || status=1; \
+	echo "coverage log: $(BUILD)/coverage.log, report: $(BUILD)/coverage/report"; \
+	exit $$status
 
 mutants-ci:
 	bash dv/mutants/run.sh $(BUILD)/mutants ci

@@ -32,10 +32,17 @@ module fth_ram_grid
   logic [GRID_W-1:0] row_rdata;
 
   // ROW SELECT
-  // A grid of one row gets a row number of zero here, because its addresses
-  // have no bits above the cell address.
-  assign read_row  = ROW_W'(i_raddr >> CELL_ADDR_W);
-  assign write_row = ROW_W'(i_waddr >> CELL_ADDR_W);
+  // A grid of one row has no address bits above the cell address.
+  if (ROWS > 1) begin : g_rows
+    assign read_row  = ROW_W'(i_raddr[ADDR_W-1:CELL_ADDR_W]);
+    assign write_row = ROW_W'(i_waddr[ADDR_W-1:CELL_ADDR_W]);
+  end else begin : g_one_row
+    logic unused_address;
+
+    assign read_row       = '0;
+    assign write_row      = '0;
+    assign unused_address = ^{i_raddr, i_waddr};
+  end
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     assign o_row_read[r]  = i_read & (read_row == ROW_W'(r));
