@@ -974,6 +974,290 @@ A subset of the code points (``--codes``) needs a ``--grid`` entry for each
 code it names, and a run of a subset always counts as failed, because both
 targets need all three points.
 
+Coverage
+--------
+
+``make coverage`` rebuilds every testbench of the CI test list with
+Verilator's line and user coverage. It runs the same test targets with the
+same seeds and merges the data of every run with ``verilator_coverage``, then
+reports line and branch coverage per RTL unit and in total. The target is
+90 % of the RTL's line points and of its branch points after exclusions,
+with every cover point of the test plan reached. ``make coverage`` fails when
+a test fails, when a run leaves no data, when either figure is below 90 % or
+when a cover point is not reached. ``make ci`` runs it beside the plain
+tests (``test-coverage``), because the two build their testbenches apart.
+
+Builds and runs
+~~~~~~~~~~~~~~~
+
+The coverage run calls the ``test`` target with ``BUILD`` set to
+``$(BUILD)/coverage`` and ``VERILATOR`` set to ``dv/coverage/verilate.sh``.
+Every testbench is therefore built by its own rule and run by its own
+``test-`` target, in build folders apart from the normal ones. The script:
+
+- adds ``--coverage-line --coverage-user`` and the exclusion configuration
+  to the Verilator command;
+- adds the cover point files to the ``tb_top`` and ``tb_engine`` builds;
+- places a wrapper in front of the binary that gives each run its own data
+  file through ``+verilator+coverage+file+``, because one binary runs several
+  seeds or several top-level groups and Verilator's default file is
+  ``coverage.dat`` in the working folder;
+- compiles the constructors at ``-O0`` (``OPT_SLOW``).
+
+Coverage puts tens of thousands of point registrations into the
+constructors, which run once. At ``-O1`` gcc had not finished those of
+``tb_top`` after 40 minutes. A ``-CFLAGS -O1`` of a testbench would reach the
+constructors as well, so the script passes it as ``OPT_FAST`` and
+``OPT_GLOBAL`` instead.
+
+The model self-tests (``vectors``, ``model``, ``model_proof`` and
+``srch_model``) are left out. They build no RTL module, and the package
+functions that the model calls would be counted as covered by them.
+Testbench, model and formal checker files are not instrumented. Toggle
+coverage is not collected.
+
+How points are counted
+~~~~~~~~~~~~~~~~~~~~~~
+
+The figures use Verilator's own point types, as ``verilator_coverage
+--report hierarchy`` gives them per design unit:
+
+- A line point is placed on every block of statements (the body of an
+  ``always``, ``initial`` or function, and each ``case`` arm, the default
+  arm included) and on every arm of an if-else-if chain.
+- A branch point is placed on both arms of every other ``if``, where a
+  missing ``else`` counts as an arm, and on both arms of every ``?:``.
+- A continuous assignment without ``?:`` carries no point.
+
+A point is hit when any run reached it once. "Lines" in the tables are line
+points and "branches" are branch points. A source line can hold several
+points, and a line with no statement of its own holds none.
+
+Before the merge the hierarchy field of every point is set to one value and
+the parameter suffix of the module name (``fth_crc_buf__D24``) is dropped.
+Without this, a point of a module that is built into several testbenches or
+parameter sets would be counted once per copy. Modules are summed into units
+by the start of their name, with the memory wrappers and the shared packages
+as units of their own.
+
+The report is written to ``$(BUILD)/coverage/report``:
+
+- ``summary.txt`` holds the unit and module tables;
+- ``annotate/`` holds every source with its counts, and an unhit line starts
+  with ``%000000``;
+- ``uncovered.txt`` lists the runs of unhit lines, largest first;
+- ``cover.txt`` holds the count of every cover point;
+- ``exclusions.txt`` lists every excluded range with its reason.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions`` holds one exclusion per line: a file pattern, the
+lines and the reason. The lines are given as ``all``, a range (``120-134``),
+a regular expression between slashes (every matching line),
+``function NAME`` (the function to its ``endfunction``) or ``ifndef
+SYNTHESIS`` (each such block to its ``endif``). ``dv/coverage/exclusions.sh``
+turns the file into Verilator ``coverage_off`` lines, so excluded code gets
+no point at all. An entry that matches nothing or has no reason stops the
+run. A change to the exclusions, the cover points or the script rebuilds
+every testbench, because their own rules do not see it.
+
+The file excludes:
+
+- the simulation models of the macros in ``rtl/mem/sim``, which synthesis
+  replaces by the platform macros;
+- every ``ifndef SYNTHESIS`` block, which holds assertions, their
+  bookkeeping and the bit-flip backdoors;
+- two saturation functions of ``fth_pkg`` that no RTL module calls and only
+  the model uses;
+- twenty functions that are evaluated at elaboration only, for a localparam
+  or a generate condition;
+- the default arm of fourteen state machines whose enumeration has an arm
+  for every state;
+- every if or case arm whose statement is a ``return``.
+
+The last entry works around Verilator 5.052, which never counts the point of
+such an arm, even when it runs. We checked this on a small module whose
+function returned from every case arm: every arm stayed at zero while the
+function was called with each value. The whole line is excluded, so the
+implicit else arm of an ``if`` that returns goes with it.
+
+Cover points
+~~~~~~~~~~~~
+
+The corner cases of the test plan are SVA ``cover property`` statements in
+``dv/coverage``, bound into the RTL from outside, with nothing added to
+``rtl/``. The engine points are bound in both the ``tb_engine`` and the
+``tb_top`` builds, and the others in ``tb_top`` only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - cover point
+     - bound into
+     - condition
+   * - ``c_equal_metrics``
+     - ``fth_path``
+     - A split reaches the second sorter stage with all 2L candidates valid
+       and equal in metric.
+   * - ``c_dec_puncture_edge``, ``c_enc_puncture_edge``
+     - ``fth_frz``
+     - A decode compile or an encode mask starts in puncturing mode
+       (16 K <= 7 E), and one more K or one less E would shorten.
+   * - ``c_dec_shorten_edge``, ``c_enc_shorten_edge``
+     - ``fth_frz``
+     - The same in shortening mode, and one less K or one more E would
+       puncture. A decode E is 108 times the aggregation level, so there
+       only the step of K crosses.
+   * - ``c_dec_e_above_n``, ``c_enc_e_above_n``
+     - ``fth_frz``
+     - The same in repetition mode with E > N.
+   * - ``c_crc_pass_threshold``
+     - ``fth_crc``
+     - A final choice gives HYP_THRESHOLD, a CRC pass that the metric
+       threshold rejects.
+   * - ``c_deadline_last_wr_err``
+     - ``fth_srch_slot``
+     - An error response completes the last outstanding write of a batch
+       that its deadline has cut, after every hypothesis has resolved.
+   * - ``c_winner_bits_uncorr``
+     - ``fth_pe_bits``
+     - The traceback, which reads the winning path's bits only, ends with
+       an uncorrectable error.
+
+Two points are weaker than the case they stand for:
+
+- The design cannot tell noise from a sent DCI, so the noise-only case is
+  covered as a CRC pass that the threshold rejects. A noise-only hypothesis
+  that passes both the CRC and the threshold is a false detection, which
+  only the testbench can name.
+- The slot sees SLVERR and DECERR alike, so ``c_deadline_last_wr_err``
+  counts either.
+
+Results
+~~~~~~~
+
+We ran ``make coverage JOBS=4`` from an empty coverage build folder on the
+shared eight-core machine. Every one of the 20 test targets passed, and the
+run took 12.5 minutes, of which the ``tb_top`` build took 10.6. The build
+folder holds 4.2 GB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24
+
+   * - unit
+     - line points hit
+     - branch points hit
+   * - ``fth_crc``
+     - 46 of 46
+     - 59 of 60
+   * - ``fth_csr``
+     - 60 of 60
+     - 79 of 80
+   * - ``fth_dma``
+     - 68 of 68
+     - 176 of 176
+   * - ``fth_enc``
+     - 75 of 75
+     - 158 of 158
+   * - ``fth_frz``
+     - 185 of 186
+     - 238 of 242
+   * - ``fth_llr``
+     - 118 of 118
+     - 181 of 190
+   * - ``fth_path``
+     - 47 of 47
+     - 54 of 54
+   * - ``fth_pe``
+     - 213 of 214
+     - 364 of 364
+   * - ``fth_ras``
+     - 17 of 17
+     - 21 of 24
+   * - ``fth_rm``
+     - 94 of 94
+     - 168 of 170
+   * - ``fth_srch``
+     - 168 of 168
+     - 339 of 340
+   * - ``fth_top``
+     - 6 of 6
+     - 6 of 6
+   * - memory wrappers
+     - 13 of 13
+     - 36 of 36
+   * - total
+     - 1,110 of 1,112 (99.8 %)
+     - 1,879 of 1,900 (98.9 %)
+
+Every cover point was reached:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - cover point
+     - hits
+   * - ``c_equal_metrics``
+     - 1,858
+   * - ``c_dec_puncture_edge``
+     - 2
+   * - ``c_dec_shorten_edge``
+     - 6
+   * - ``c_dec_e_above_n``
+     - 219
+   * - ``c_enc_puncture_edge``
+     - 32
+   * - ``c_enc_shorten_edge``
+     - 25
+   * - ``c_enc_e_above_n``
+     - 491
+   * - ``c_crc_pass_threshold``
+     - 20
+   * - ``c_deadline_last_wr_err``
+     - 1
+   * - ``c_winner_bits_uncorr``
+     - 3
+
+The packages ``fth_pkg``, ``fth_if_pkg``, ``fth_enc_pkg``, ``fth_mem_pkg``,
+``fth_pe_pkg``, ``fth_rm_pkg``, ``fth_srch_pkg`` and ``fth_tables_pkg`` and
+the modules ``fth_pe_frame``, ``fth_ram_sp_cell`` and ``fth_ram_1r1w_cell``
+carry no point after exclusions.
+
+Uncovered code
+~~~~~~~~~~~~~~
+
+These are the points that no test reaches, largest first. They are the input
+for new tests. None of them is excluded.
+
+- ``fth_llr_ingest.sv`` lines 277 to 290: a candidate whose first beat is
+  also its last, and a candidate whose first beat is malformed (TKEEP or
+  TLAST wrong on the first beat). Single arms of the same state machine at
+  lines 232, 242 and 260 are missed as well.
+- ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
+  frozen, which becomes a one-bit rate-1 leaf. We have not checked whether
+  the walk can reach it.
+- ``fth_pe_seq.sv`` lines 238 and 239: a leaf, rate-0 or header word that
+  arrives in ``S_RUN``, which gives HYP_PROG_ERROR. No test sends such a
+  program.
+- ``fth_frz.sv`` line 290: a mask short enough to end the compile without
+  a walk (``mask_short``).
+- Saturation arms: ``fth_ras`` restart and good-decode streak counters
+  (lines 146 and 147), ``fth_csr`` pending count at 255 (line 412).
+- Single arms in ``fth_crc_buf`` (line 94), ``fth_frz`` (line 96),
+  ``fth_frz_walk`` (lines 179 and 281), ``fth_llr_ingest`` (line 475),
+  ``fth_llr_load`` (line 191), ``fth_ras`` (line 93) and ``fth_srch_prog``
+  (line 200).
+
+``fth_rm_walk.sv`` lines 71 to 75 are not a test hole. They are arms whose
+block ends in a ``return`` on a line of its own, which the exclusion pattern
+does not match, and the outer arm reads zero while the inner else arm inside
+it was hit 32,123 times. They are the same Verilator fault and count as
+missed in the figures above.
+
 Formal proofs
 -------------
 

@@ -50,11 +50,13 @@ Software uses `sw/fth_regs.h`.
 
 ## Running
 
-`make ci` runs lint, the unit and top-level tests, the elaboration check,
-the mutants of the units whose tests pass and the formal proofs. It is the test command of
+`make ci` runs lint, the elaboration check, the unit and top-level tests
+with the coverage run beside them, the mutants of the units whose tests pass
+and the formal proofs. It is the test command of
 continuous integration (`.ci/run`). Single parts:
 
-- `make lint`: Verilator `-Wall` and slang on each shipped build, and on
+- `make lint`: Verilator `-Wall` and slang (warnings as errors) on each
+  shipped build, and on
   fth_path, fth_crc and fth_pe at the proof size (list size 4, N = 16, set by
   `FTH_PROOF_SIZE` in `fth_pkg`).
 - `make test`: every testbench; the last line counts passed and failed.
@@ -62,6 +64,10 @@ continuous integration (`.ci/run`). Single parts:
   proof-size builds, failing on a latch, logic loop, undriven or multiply
   driven net.
 - `make mutants`: every deliberate test bug of `dv/mutants/mutants.tsv`.
+- `make coverage`: every testbench rebuilt with Verilator line coverage
+  and the test plan's cover points, merged and reported per RTL unit against
+  90 % of line and branch points (`dv/coverage/exclusions` lists what is
+  excluded and why).
 - `make formal`: the SymbiYosys proofs of `dv/formal` and the same
   properties as SVA in Verilator.
 - `make synth DESIGN=<unit>` (outside CI): synthesis and a pre-placement
@@ -108,6 +114,7 @@ clause.
 | UCI vectors bit-identical through `fth_top` | every vector | 867 of 867, and 5,000 of 5,000 random (A, E) | `make test-top_enc` (enc_vectors), `make enc-sweep` |
 | injection to posted error | 2,000 cycles | 359 cycles at most (memory errors, watchdog, AXI errors) | `make test-top_ras` |
 | scrub after reset | covers every RAM | 2,048 cycles | `make test-top_ras` (ras_reset) |
+| RTL line and branch points hit, after exclusions | 90 % | 99.8 % of lines, 98.9 % of branches, 10 of 10 cover points | `make coverage` |
 | block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 0 of 200,000 (none passed the CRC); 2 of 1,000,000 in a longer run | `make accuracy` |
 
@@ -133,7 +140,11 @@ No unit has been placed or routed.
   per row or beat, not RAMs behind a wrapper, because they are written or
   read in many rows per cycle. A flop upset between the check and the
   transfer is not detected.
-- Coverage is not run.
+- Coverage points missed by every test: a one-beat LLR candidate and a
+  malformed first beat in `fth_llr_ingest`, a one-bit rate-1 leaf at stage 0
+  in `fth_frz_walk` (not shown reachable), a leaf or header word arriving in
+  `S_RUN` of `fth_pe_seq`, and a few saturation arms (`doc/verification.rst`,
+  Coverage). Toggle coverage is not collected.
 - The job-accounting proof covers the status path from the status requests
   to the producer index and the error log (`make formal`). The write
   engine's done rule is assumed there and checked only in simulation, and
