@@ -536,7 +536,10 @@ and JOB_ABORTED. A frame that has started is cut short. Its next beat offered
 after the abort (a beat held under backpressure does not change) is its last,
 with TLAST, the abort flag and the valid-bit count of the coded bits that it
 carries, and the job gets JOB_ABORTED. Descriptors already read ahead are not
-affected and run as new jobs. Clearing ENC_EN stops new fetches only.
+affected and run as new jobs. Clearing ENC_EN stops the reading of new
+descriptors only. A descriptor already read runs to its status, its payload
+read included, and ENC_IDLE reads 1 once no encode job is held in the block,
+whatever the ring still holds.
 
 Statuses and ordering
 ~~~~~~~~~~~~~~~~~~~~~

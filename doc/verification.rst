@@ -392,12 +392,12 @@ covered by ``ras_enc_flips`` and ``ras_reset`` of the recovery tests. The TAG
 of a job whose descriptor read failed is not checked, because the
 specification does not say what it is.
 
-The specification says only that clearing ENC_EN stops new fetches. It does
-not say whether a job whose descriptor has been read but whose payload has
-not is held, nor what ENC_IDLE reads while descriptors wait in a disabled
-ring, so ``enc_disable`` checks neither and prints both. In every pass on
-seeds 1 to 3, five descriptors had been consumed when the ring went quiet,
-all five ran to JOB_OK while ENC_EN was clear, and ENC_IDLE then read 1.
+The test was written when the specification said only that clearing ENC_EN
+stops new fetches, so it checks neither the payload read of a descriptor
+already read nor ENC_IDLE, and prints both. In every pass on seeds 1 to 3,
+five descriptors had been consumed when the ring went quiet, all five ran to
+JOB_OK while ENC_EN was clear, and ENC_IDLE then read 1. The specification
+now states this behaviour, and the test does not yet assert it.
 Which of the five count as read ahead is not visible at the ports, so the
 limit of two descriptors read ahead is not checked. The test allows four
 cycles after the CTRL write before it checks for descriptor reads, so it

@@ -56,9 +56,8 @@ and the formal proofs. It is the test command of
 continuous integration (`.ci/run`). Single parts:
 
 - `make lint`: Verilator `-Wall` and slang (warnings as errors) on each
-  shipped build, and on
-  fth_path, fth_crc and fth_pe at the proof size (list size 4, N = 16, set by
-  `FTH_PROOF_SIZE` in `fth_pkg`).
+  shipped build, and on fth_path, fth_crc and fth_pe at the proof size
+  (list size 4, N = 16, set by `FTH_PROOF_SIZE` in `fth_pkg`).
 - `make test`: every testbench; the last line counts passed and failed.
 - `make elab`: Yosys with `read_slang` on each shipped build and on the
   proof-size builds, failing on a latch, logic loop, undriven or multiply
@@ -133,6 +132,13 @@ No unit has been placed or routed.
 - At AL 1 to 4, ingest into a bank drops to about 0.52 beats per cycle while
   four engines load from the same bank without pause (`tb_llr`).
 - PE regrouping while fewer than eight paths live is not built.
+- The engine cycle model (`make cycles`) counts 910 cycles for the worst
+  code, above the 900-cycle target, since the leaf statistics gained two
+  pipeline registers for timing. It charges them to every leaf with splits,
+  while the engine measures 872 cycles (`make test-engine`).
+- `enc_disable` prints but does not assert that a descriptor read before
+  ENC_EN is cleared runs to its status and that ENC_IDLE then reads 1, which
+  the specification now states.
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128
   (about 10.7 at E = 64), because its lane group spans at most two short
   columns of the interleaver triangle (`make test-rm`).
