@@ -34,8 +34,11 @@ module fth_ram_grid
   // ROW SELECT
   // A grid of one row has no address bits above the cell address.
   if (ROWS > 1) begin : g_rows
-    assign read_row  = ROW_W'(i_raddr[ADDR_W-1:CELL_ADDR_W]);
-    assign write_row = ROW_W'(i_waddr[ADDR_W-1:CELL_ADDR_W]);
+    logic unused_cell_address;
+
+    assign read_row            = ROW_W'(i_raddr[ADDR_W-1:CELL_ADDR_W]);
+    assign write_row           = ROW_W'(i_waddr[ADDR_W-1:CELL_ADDR_W]);
+    assign unused_cell_address = ^{i_raddr[CELL_ADDR_W-1:0], i_waddr[CELL_ADDR_W-1:0]};
   end else begin : g_one_row
     logic unused_address;
 
