@@ -3101,135 +3101,185 @@ after placement and the cell counts lack the buffers that placement adds. The
 timing script sets paths from i_rst_n false, because the reset net is
 unbuffered until placement. The layout times them. Cells count every
 standard-cell instance, and the area is the LEF area of the standard cells
-and the macros. The ten worst paths of a unit are in
-``build/synth/<unit>/reports/asap7/<unit>/base/pre_place_timing.rpt``.
+and the macros. The reports of a unit are in
+``build/synth/<unit>/reports/asap7/<unit>/base``.
 
-Every row was measured by one run of ``make synth`` on the same snapshot of
-the RTL, one unit at a time with three cores, except the fth_srch and
-fth_crc rows, which were measured again after the compile pick and the CRC
-entry parity changed those units. The run time covers synthesis and timing.
+The ten worst paths of a unit are in ``pre_place_timing.rpt``, and every
+failing endpoint with its slack and the startpoint of its worst path is in
+``pre_place_failing.txt`` next to it.
+
+Every row was measured on one snapshot of the RTL, by two runs of ``make
+synth`` side by side, each with three cores: ``make synth DESIGN="fth_pe
+fth_top"`` and one run of the other units in turn. The machine ran other
+jobs at the same time, so the run times are longer than a unit alone would
+take. The run time covers synthesis and timing, and that of fth_top leaves
+out the fth_pe run that it joins. After the snapshot the row select of
+``fth_ram_grid`` was written again for lint, with the same logic.
 
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
                                                     ends
 ========  =======  ============  ======  =========  ========  ===========
-fth_frz   94,707   26,436        4       0.817 ns   0         3 min 41 s
-                   (12,888 in
+fth_frz   94,997   26,453        4       0.897 ns   0         7 min 36 s
+                   (12,905 in
                    cells)
-fth_llr   28,434   31,577        14      1.215 ns   0         1 min 25 s
-                   (3,869 in
+fth_llr   28,125   31,534        14      1.188 ns   0         2 min 59 s
+                   (3,825 in
                    cells)
-fth_csr   24,798   3,451         0       0.560 ns   0         55 s
-fth_dma   40,801   5,688         0       0.726 ns   0         1 min 6 s
-fth_srch  132,858  17,124        0       0.749 ns   0         9 min
-fth_path  29,047   3,496         0       0.729 ns   0         1 min 46 s
-fth_crc   79,325   9,223         0       0.780 ns   0         5 min
-fth_enc   58,770   7,700         0       0.303 ns   0         3 min 27 s
-fth_rm    97,810   12,233        1       1.010 ns   0         4 min 28 s
-                   (10,677 in
+fth_csr   25,193   3,431         0       0.478 ns   0         55 s
+fth_dma   40,685   5,679         0       0.742 ns   0         1 min 48 s
+fth_srch  132,858  17,124        0       0.749 ns   0         15 min 9 s
+fth_path  29,047   3,496         0       0.729 ns   0         1 min 6 s
+fth_crc   79,527   9,221         0       0.750 ns   0         4 min 22 s
+fth_enc   58,191   7,634         0       1.086 ns   0         2 min 9 s
+fth_rm    98,375   12,304        1       1.065 ns   0         2 min 52 s
+                   (10,748 in
                    cells)
-fth_ras   5,562    701           0       1.240 ns   0         41 s
-fth_pe    708,005  123,045       24      -0.931 ns  7,293     30 min 45 s
-                   (85,699 in
+fth_ras   5,562    701           0       1.240 ns   0         22 s
+fth_pe    708,107  123,383       24      0.109 ns   0         41 min 48 s
+                   (86,036 in
                    cells)
-fth_top   3,298,   594,870       115     not timed  not       25 min to
-          598      (402,672 in                      timed     the join
+fth_top   3,303,   596,705       115     0.109 ns   0         24 min
+          231      (404,507 in
                    cells)
 ========  =======  ============  ======  =========  ========  ===========
 
 ========  ==================================================================
 unit      worst path (cells of logic)
 ========  ==================================================================
-fth_frz   i_prog_cancel_frame[0] to o_prog_data[43] (12)
-fth_llr   i_load_req[54] to u_load.chunk_r[63] (16)
-fth_csr   i_paddr[5] to o_prdata[2] (18)
-fth_dma   i_esr[10] to o_sstat_ready (12)
+fth_frz   i_prog_cancel_valid[0] to o_prog_data[100] (10)
+fth_llr   i_load_req[22] to u_load.chunk_r[30] (16)
+fth_csr   i_paddr[10] to o_prdata[1] (18)
+fth_dma   i_esr[9] to o_sstat_ready (12)
 fth_srch  i_scand[12] to u_accept.hyp_count_r[8] (23)
 fth_path  i_node_frame to o_node_ready (12)
-fth_crc   i_node_count[0] to o_node_ready (12)
-fth_enc   u_crc.shift_r[1] to u_crc.crc11_state_r[10] (41)
-fth_rm    i_now[2] to u_drain.o_estat[93] (19)
+fth_crc   i_node_frame to o_node_ready (13)
+fth_enc   i_ejob[80] to slot_busy_r[0] (20)
+fth_rm    i_now[5] to u_drain.o_estat[95] (19)
 fth_ras   i_wdog_scale[5] to limit_r[172] (17)
-fth_pe    g_frame[1].u_frame.u_prog/head_r[0] to u_path/o_pm[121] (82)
-fth_top   not timed
+fth_pe    a stage 7 macro read (u_core/u_wide bank 4, rd_out[123]) to
+          u_path/o_pm[108] (54)
+fth_top   stage 7 macro read of g_engine[0].u_pe to its u_path/o_pm[108] (54)
 ========  ==================================================================
 
-The fth_top row counts the joined netlist, four engines included. The rest
-of fth_top took 23 minutes to synthesize flat and the join 2.5 minutes, but
-the timing run was stopped by hand twice, at 12.7 GB and at 8 GB of memory,
-before it reported a slack, because the machine it shared had no more free.
-The paths between units are therefore not timed yet. The run needs about
-16 GB to itself, or a reduced fth_top, which cannot be made today because the
-engine count is a package constant and not a parameter of fth_top.
+The fth_top row counts the joined netlist, four engines included. Its flat
+synthesis and the join took 20 min 34 s. The timing step of that run was
+stopped by the kernel for lack of memory while a CI run shared the machine,
+so we ran the same step (``make run`` of the flow with the report script of
+``syn/synth.sh``) again by hand on the same joined netlist, in 3 minutes.
+fth_top loads only the WC Liberty files (``fth_top_CORNERS`` in
+``syn/config.mk``), because the report reads no other corner. Its timing run
+then peaks at about 12 GB. With both corners it was stopped twice, at 8 and 12.7 GB, on a shared
+machine that had no more memory.
+
+The flow lists only the worst path of each endpoint, so an engine endpoint
+could hide a failing path from another unit. On an earlier snapshot, before
+the timing fixes below, we also timed the fth_top netlist with each engine
+replaced by a WC timing model of its netlist (OpenSTA
+``write_timing_model``), by hand and outside ``make synth``. No path between
+units failed in it, and its worst paths between units were these.
+
+=========  ================================================================
+WC slack   path between units
+=========  ================================================================
++0.082 ns  ``o_err_uncorr[0]`` of an engine to ``o_cnt_inc`` of fth_top_cnt
++0.293 ns  ``o_disp_ready`` of an engine through the dispatch of fth_srch to
+           ``i_disp_valid`` of another engine
++0.303 ns  ``o_valid`` of the fth_llr load port to ``i_load_valid`` of its
+           engine
++0.482 ns  ``o_frame_busy`` of an engine to ``pick_hyp_r`` of the fth_srch
+           dispatch
+=========  ================================================================
+
+The first path ran through the parity check of the stage 0 to 6 LLR reads,
+which group A below now registers. On the final snapshot every endpoint of
+fth_top meets setup, and its worst path is the engine's own.
 
 Failing paths
 ~~~~~~~~~~~~~
 
-One unit, fth_pe, fails setup at WC. Every failing endpoint belongs to one of the
-groups below, and the list after the table gives the RTL change that each
-group needs. None is fixed by a clock change or an exception.
+Every unit meets setup at WC before placement. The first hierarchical run of
+fth_pe failed by -0.931 ns on 7,293 endpoints in three groups (A, B and C
+below). We changed the RTL for each of them and for two more groups (D and
+E) that the later runs exposed. None is fixed by a clock change or an
+exception.
 
-=====  =====================================  ===========================  =====  =========
-group  from                                   to                           ends   WC slack
-=====  =====================================  ===========================  =====  =========
-A      ``head_r`` of ``fth_pe_prog`` (either  fth_path metrics and         3,095  -0.931 ns
-       frame)                                 pointers, fth_crc update,
-                                              fth_pe_seq state
-B      ``s1_frame_r`` of ``fth_pe_leaf``      bit-memory macro write       3,592  -0.848 ns
-                                              data, ``job_bits_r``,
-                                              partial sums
-C      ``o_pe_chunk`` of ``fth_pe_core``      ``s1_keys_r`` of             606    -0.799 ns
-                                              ``fth_pe_leaf``
-=====  =====================================  ===========================  =====  =========
+=====  ====================================  ====================================  ==============
+group  path                                  RTL change                            decode latency
+=====  ====================================  ====================================  ==============
+A      beat read of the stage 0 to 6 flops,  parity error registered in            none
+       parity check, fth_pe_seq fail,        ``fth_pe_llr_mem``, the frame fails
+       fth_path metrics                      one cycle after the read
+B      last merge of ``fth_pe_leaf`` to      decisions take the registered         none
+       ``fth_pe_decide``, bit memory,        statistics (``acc_r``)
+       partial sums
+C      ``o_pe_chunk`` of ``fth_pe_core``,    PE outputs registered in              one cycle per
+       partial-sum read, PE, eight-key sort  ``fth_pe_leaf`` ahead of the sort     leaf with
+                                                                                   splits
+D      ``s1_frame_r`` of ``fth_pe_leaf``,    fth_path takes the registered         one cycle per
+       last merge, fth_path metrics and      statistics as well                    leaf with
+       rate-0 queue                                                                splits
+E      ``head_r`` of ``fth_pe_prog``, beat   early stop registered in              none
+       grant, early stop of fth_pe_seq,      ``fth_pe_seq``
+       fth_path frame reset
+=====  ====================================  ====================================  ==============
 
-- A: The head instruction sets the beat address, the beat reads the stage 0
-  to 6 LLR flops of both frames, and their parity check drives
-  ``o_rd_err``. fth_pe_seq takes it as ``i_mem_err`` in the same cycle and
-  gates its node request with it, which then reaches the metric update of
-  fth_path. The parity error must be registered in ``fth_pe_llr_mem`` (or in
-  fth_pe_frame) and qualified by the frame that issued the beat, so that
-  fth_pe_seq acts on it one cycle later. The read itself then ends at about
-  1.9 ns at WC.
-- B: ``fth_pe_decide`` takes ``o_stats`` of fth_pe_leaf, which passes the
-  last merge of a leaf through without a register so that fth_path can start
-  in the same cycle. The decisions come at least one cycle later, so
-  fth_pe_decide must take the registered statistics (``acc_r``) through a
-  port of their own. The remaining path (fth_path done registers, decisions,
-  SECDED encoder, macro) must then be timed again.
-- C: The F or G output of a beat is sorted by the eight-key Batcher network
-  in the same cycle as the partial-sum read and the PE operation. The PE
-  outputs must be registered before the sort, which moves the sort and the
-  merge one stage later.
-Changes A and B cost no cycle of decode latency, because a parity error
-fails its frame anyway and the decisions already wait for fth_path. Change C
-delays every leaf whose statistics fth_path waits for by one cycle, which we
-estimate at 34 cycles on the worst code (one per leaf with splits). Against
-the 828 cycles measured at the top level this leaves about 38 cycles of the
-900-cycle target. None of the three has been tried. fth_srch failed in the same run by
--0.222 ns on 8 endpoints of its compile pick, a linear scan of 16 compares,
-and passes since the pick compares the programs pairwise (see fth_srch).
+- D was hidden behind A in the first run. ``s1_frame_r`` selects the running
+  list of its frame for all eight paths, and the mapped netlist drives it
+  through a chain of 25 buffers (1.3 ns) before the path request reaches
+  fth_path. The merge data alone also missed, by 0.05 ns, so we register the
+  statistics instead of duplicating the select. The decisions read the same
+  register, so B needs no port of its own.
+- E was hidden behind C. The early stop of a frame waited for its next beat
+  grant in the same cycle, and the fail it raised resets the frame in
+  fth_path.
+- C and D together add 51 cycles on the worst code (see the latency budget).
+  A, B and E cost no decode cycle, because a failing frame ends anyway and
+  the decisions already wait for fth_path.
+
+The three runs of fth_pe on the way, each of ``make synth DESIGN=fth_pe``,
+gave these figures.
+
+=====  ======  =======  ============  =========  ========  ========================  ===========
+run    groups  cells    area (um2)    WC slack   failing   worst path (cells of      run time
+       fixed                                     ends      logic)
+=====  ======  =======  ============  =========  ========  ========================  ===========
+1      A, B    713,385  123,729       -0.823 ns  2,465     o_pe_chunk[0] to          34 min 38 s
+                                                           s1_keys_r[537] (70)
+2      A to D  711,431  123,701       -0.033 ns  47        head_r[0] to              31 min 9 s
+                                                           u_path/o_pm[108] (62)
+3      A to E  709,097  123,570       0.109 ns   0         stage 7 macro to          34 min 58 s
+                                                           u_path/o_pm[108] (54)
+=====  ======  =======  ============  =========  ========  ========================  ===========
+
+The worst path left runs from a stage 7 macro read through its SECDED
+decoder, the uncorrectable error and the fail of fth_pe_seq to the metric
+update of fth_path, with 0.109 ns to spare. Its slack can move either way
+after placement. Should it fail there, the uncorrectable error of the wide
+memory must be registered as the flop parity error is (group A), which costs
+no decode cycle.
 
 Engine cells by module
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The hierarchical run reports the cells of each kept module. The modules below
 hold most of the engine, each counted for both frames where it has one per
-frame.
+frame. The areas are those of the standard cells, without the macros.
 
 ================  =======  ==========  ========
 module            cells    area (um2)  share of
                                        cells
 ================  =======  ==========  ========
-fth_pe_llr_mem    182,681  25,130      25.8 %
-fth_pe_psum       178,116  20,351      25.2 %
-fth_pe_leaf       60,111   7,112       8.5 %
-fth_pe_core       53,934   5,626       7.6 %
-fth_crc           44,895   5,310       6.3 %
-fth_crc_buf       33,566   3,857       4.7 %
-fth_pe_ptr        29,668   3,278       4.2 %
-fth_path          28,391   3,418       4.0 %
-fth_pe_decide     16,375   1,667       2.3 %
-other modules     80,268   9,950       11.3 %
+fth_pe_llr_mem    179,901  24,912      25.4 %
+fth_pe_psum       177,862  20,334      25.1 %
+fth_pe_leaf       57,288   7,079       8.1 %
+fth_pe_core       56,039   5,713       7.9 %
+fth_crc           44,795   5,291       6.3 %
+fth_crc_buf       36,482   4,261       5.2 %
+fth_pe_ptr        29,737   3,271       4.2 %
+fth_path          29,221   3,511       4.1 %
+fth_pe_decide     16,939   1,729       2.4 %
+other modules     79,867   9,935       11.3 %
 ================  =======  ==========  ========
 
 The stage 0 to 6 LLR flops with their read multiplexers and the partial sums

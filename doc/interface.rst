@@ -168,82 +168,82 @@ Registers are 32 bits wide at 4-byte aligned addresses. Reserved bits read 0.
 RW fields take byte strobes. W1C bits clear when written with 1. WO registers
 read 0.
 
-=======  ===============  ====  =========  =================================
-offset   name             type  reset      fields
-=======  ===============  ====  =========  =================================
-0x000    ID               RO    0x46534C31 block identifier
-0x004    VERSION          RO    0x00010000 major 31:16, minor 15:0
-0x008    CTRL             RW    0          0 SRCH_EN, 1 ENC_EN
-0x00C    CMD              WO    0          0 SRCH_ABORT, 1 ENC_ABORT
-0x010    STATUS           RO    0          0 SCRUB_BUSY, 1 SRCH_IDLE,
-                                           2 ENC_IDLE, 5:4 open batches
-0x014    ENGINE_EN        RW    0xF        3:0 engine enables
-0x018    ENGINE_STATE     RO    0          3:0 busy, 11:8 quarantined
-0x01C    RESTART_CFG      RW    0x00100004 7:0 RESTART_LIMIT,
-                                           23:16 GOOD_CLEAR
-0x020    WDOG_CFG         RW    0x00040100 15:0 WDOG_BASE,
-                                           23:16 WDOG_SCALE
-0x040    SDR_BASE_LO      RW    0          search descriptor ring, 31:4
-0x044    SDR_BASE_HI      RW    0          7:0 address bits 39:32
-0x048    SDR_SIZE         RW    0          3:0 log2 of entries, 1 to 8
-0x04C    SDR_PROD         RW    0          7:0 producer index (doorbell)
-0x050    SDR_CONS         RO    0          7:0 consumer index
-0x054    SRCH_SEQ         RO    0          15:0 next batch sequence number
-0x060    SSR_BASE_LO      RW    0          search status ring, 31:4
-0x064    SSR_BASE_HI      RW    0          7:0 address bits 39:32
-0x068    SSR_SIZE         RW    0          3:0 log2 of entries, 1 to 8
-0x06C    SSR_PROD         RO    0          7:0 producer index
-0x070    SSR_CONS         RW    0          7:0 consumer index
-0x080    EDR_BASE_LO      RW    0          encode descriptor ring, 31:4
-0x084    EDR_BASE_HI      RW    0          7:0
-0x088    EDR_SIZE         RW    0          3:0
-0x08C    EDR_PROD         RW    0          7:0 producer index (doorbell)
-0x090    EDR_CONS         RO    0          7:0 consumer index
-0x0A0    ESR_BASE_LO      RW    0          encode status ring, 31:4
-0x0A4    ESR_BASE_HI      RW    0          7:0
-0x0A8    ESR_SIZE         RW    0          3:0
-0x0AC    ESR_PROD         RO    0          7:0 producer index
-0x0B0    ESR_CONS         RW    0          7:0 consumer index
-0x0C0    THR_AL1          RW    0xFFF      11:0 false-alarm threshold
-0x0C4    THR_AL2          RW    0xFFF      11:0
-0x0C8    THR_AL4          RW    0xFFF      11:0
-0x0CC    THR_AL8          RW    0xFFF      11:0
-0x0D0    THR_AL16         RW    0xFFF      11:0
-0x0E0    IRQ_STATUS       W1C   0          0 SRCH_DONE, 1 ENC_DONE,
-                                           2 ERROR
-0x0E4    IRQ_ENABLE       RW    0          same bits
-0x0E8    COAL_COUNT       RW    1          7:0 statuses per interrupt
-0x0EC    COAL_TIMER       RW    0          15:0 cycles, 0 for none
-0x100    CNT_ECC_CORR     RO    0          corrected single errors
-0x104    CNT_ECC_UNCORR   RO    0          uncorrectable errors
-0x108    CNT_AXI_ERR      RO    0          SLVERR and DECERR responses
-0x10C    CNT_WDOG         RO    0          watchdog expiries
-0x110    CNT_LLR_DROP     RO    0          LLR beats dropped
-0x114    CNT_LLR_ERR      RO    0          candidates with an LLR error
-0x118    CNT_RESTART      RO    0          engine restarts
-0x11C    CNT_LOG_DROP     RO    0          error log entries dropped
-0x120    CNT_UNC_LLR      RO    0          uncorrectable, LLR banks and
-                                           staging accumulator
-0x124    CNT_UNC_STAGE    RO    0          uncorrectable, engine channel
-                                           and stage LLR memories
-0x128    CNT_UNC_BITS     RO    0          uncorrectable, engine bit
-                                           memories
-0x12C    CNT_UNC_CRC      RO    0          uncorrectable, engine CRC state
-0x130    CNT_UNC_PROG     RO    0          uncorrectable, program store
-                                           and compiler buffers
-0x134    CNT_UNC_DMA      RO    0          uncorrectable, DMA landing
-                                           buffers
-0x138    CNT_UNC_ENC      RO    0          uncorrectable, encoder and rate
-                                           matcher buffers
-0x13C    CNT_UNC_LOG      RO    0          uncorrectable, error log RAM
-0x140    ERRLOG_STAT      RO    0          4:0 entries held, 8 status held
-0x144    ERRLOG_DATA0     RO    0          head entry word 0
-0x148    ERRLOG_DATA1     RO    0          head entry word 1
-0x14C    ERRLOG_DATA2     RO    0          head entry word 2
-0x150    ERRLOG_DATA3     RO    0          head entry word 3
-0x154    ERRLOG_DATA4     RO    0          head entry word 4
-0x158    ERRLOG_POP       WO    0          0 POP, drop the head entry
-=======  ===============  ====  =========  =================================
+=======  ===============  ====  ==========  =================================
+offset   name             type  reset       fields
+=======  ===============  ====  ==========  =================================
+0x000    ID               RO    0x46534C31  block identifier
+0x004    VERSION          RO    0x00010000  major 31:16, minor 15:0
+0x008    CTRL             RW    0           0 SRCH_EN, 1 ENC_EN
+0x00C    CMD              WO    0           0 SRCH_ABORT, 1 ENC_ABORT
+0x010    STATUS           RO    0           0 SCRUB_BUSY, 1 SRCH_IDLE,
+                                            2 ENC_IDLE, 5:4 open batches
+0x014    ENGINE_EN        RW    0xF         3:0 engine enables
+0x018    ENGINE_STATE     RO    0           3:0 busy, 11:8 quarantined
+0x01C    RESTART_CFG      RW    0x00100004  7:0 RESTART_LIMIT,
+                                            23:16 GOOD_CLEAR
+0x020    WDOG_CFG         RW    0x00040100  15:0 WDOG_BASE,
+                                            23:16 WDOG_SCALE
+0x040    SDR_BASE_LO      RW    0           search descriptor ring, 31:4
+0x044    SDR_BASE_HI      RW    0           7:0 address bits 39:32
+0x048    SDR_SIZE         RW    0           3:0 log2 of entries, 1 to 8
+0x04C    SDR_PROD         RW    0           7:0 producer index (doorbell)
+0x050    SDR_CONS         RO    0           7:0 consumer index
+0x054    SRCH_SEQ         RO    0           15:0 next batch sequence number
+0x060    SSR_BASE_LO      RW    0           search status ring, 31:4
+0x064    SSR_BASE_HI      RW    0           7:0 address bits 39:32
+0x068    SSR_SIZE         RW    0           3:0 log2 of entries, 1 to 8
+0x06C    SSR_PROD         RO    0           7:0 producer index
+0x070    SSR_CONS         RW    0           7:0 consumer index
+0x080    EDR_BASE_LO      RW    0           encode descriptor ring, 31:4
+0x084    EDR_BASE_HI      RW    0           7:0
+0x088    EDR_SIZE         RW    0           3:0
+0x08C    EDR_PROD         RW    0           7:0 producer index (doorbell)
+0x090    EDR_CONS         RO    0           7:0 consumer index
+0x0A0    ESR_BASE_LO      RW    0           encode status ring, 31:4
+0x0A4    ESR_BASE_HI      RW    0           7:0
+0x0A8    ESR_SIZE         RW    0           3:0
+0x0AC    ESR_PROD         RO    0           7:0 producer index
+0x0B0    ESR_CONS         RW    0           7:0 consumer index
+0x0C0    THR_AL1          RW    0xFFF       11:0 false-alarm threshold
+0x0C4    THR_AL2          RW    0xFFF       11:0
+0x0C8    THR_AL4          RW    0xFFF       11:0
+0x0CC    THR_AL8          RW    0xFFF       11:0
+0x0D0    THR_AL16         RW    0xFFF       11:0
+0x0E0    IRQ_STATUS       W1C   0           0 SRCH_DONE, 1 ENC_DONE,
+                                            2 ERROR
+0x0E4    IRQ_ENABLE       RW    0           same bits
+0x0E8    COAL_COUNT       RW    1           7:0 statuses per interrupt
+0x0EC    COAL_TIMER       RW    0           15:0 cycles, 0 for none
+0x100    CNT_ECC_CORR     RO    0           corrected single errors
+0x104    CNT_ECC_UNCORR   RO    0           uncorrectable errors
+0x108    CNT_AXI_ERR      RO    0           SLVERR and DECERR responses
+0x10C    CNT_WDOG         RO    0           watchdog expiries
+0x110    CNT_LLR_DROP     RO    0           LLR beats dropped
+0x114    CNT_LLR_ERR      RO    0           candidates with an LLR error
+0x118    CNT_RESTART      RO    0           engine restarts
+0x11C    CNT_LOG_DROP     RO    0           error log entries dropped
+0x120    CNT_UNC_LLR      RO    0           uncorrectable, LLR banks and
+                                            staging accumulator
+0x124    CNT_UNC_STAGE    RO    0           uncorrectable, engine channel
+                                            and stage LLR memories
+0x128    CNT_UNC_BITS     RO    0           uncorrectable, engine bit
+                                            memories
+0x12C    CNT_UNC_CRC      RO    0           uncorrectable, engine CRC state
+0x130    CNT_UNC_PROG     RO    0           uncorrectable, program store
+                                            and compiler buffers
+0x134    CNT_UNC_DMA      RO    0           uncorrectable, DMA landing
+                                            buffers
+0x138    CNT_UNC_ENC      RO    0           uncorrectable, encoder and rate
+                                            matcher buffers
+0x13C    CNT_UNC_LOG      RO    0           uncorrectable, error log RAM
+0x140    ERRLOG_STAT      RO    0           4:0 entries held, 8 status held
+0x144    ERRLOG_DATA0     RO    0           head entry word 0
+0x148    ERRLOG_DATA1     RO    0           head entry word 1
+0x14C    ERRLOG_DATA2     RO    0           head entry word 2
+0x150    ERRLOG_DATA3     RO    0           head entry word 3
+0x154    ERRLOG_DATA4     RO    0           head entry word 4
+0x158    ERRLOG_POP       WO    0           0 POP, drop the head entry
+=======  ===============  ====  ==========  =================================
 
 W1C and WO bits act on PWDATA whatever PSTRB. Counters saturate at
 2^32 - 1 and clear on reset only. CNT_AXI_ERR counts each read burst with an
