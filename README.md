@@ -122,13 +122,14 @@ No unit has been placed or routed.
 
 ## Known issues
 
-- fth_pe misses 384 MHz before placement: -0.931 ns of setup slack at the
-  slow corner on 7,293 endpoints, in three path groups whose RTL changes are
-  listed in `doc/design.rst` ("Failing paths"), from `make synth
-  DESIGN=fth_pe`. Every other unit meets it before placement.
-- fth_top synthesizes whole (3.3 million cells with four engines), but its
-  timing run did not finish in the memory left on a shared machine, so the
-  paths between units are not timed. No unit has been placed or routed.
+- Every unit and the whole design (fth_top with four engines) meet 384 MHz
+  at the slow corner before placement, the engine and fth_top by only
+  0.109 ns, on a stage 7 macro read through SECDED into the metric update of
+  fth_path (`make synth DESIGN="fth_pe fth_top"`). No unit has been placed
+  or routed, so wire delay may take that margin. The timing step of fth_top
+  needs about 12 GB of memory.
+- The engine count is a package constant, and fth_llr, fth_srch and fth_csr
+  do not build with fewer than four engines, so there is no reduced fth_top.
 - At AL 1 to 4, ingest into a bank drops to about 0.52 beats per cycle while
   four engines load from the same bank without pause (`tb_llr`).
 - PE regrouping while fewer than eight paths live is not built.
