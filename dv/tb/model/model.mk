@@ -9,11 +9,11 @@ MODEL_SOURCES := \
 	dv/model/fth_model_pkg.sv \
 	dv/model/fth_model_dec_pkg.sv \
 	dv/tb/model/tb_model_dec.sv
-MODEL_DEPS := $(MODEL_SOURCES) $(wildcard dv/model/*.svh)
+MODEL_DEPS := $(MODEL_SOURCES) $(wildcard dv/model/*.svh dv/tb/model/*.svh)
 
 MODEL_FLAGS := --binary --timing --assert -O1 -j 2 \
 	--top-module tb_model_dec \
-	+incdir+dv/model \
+	+incdir+dv/model +incdir+dv/tb/model \
 	-CFLAGS -O1 \
 	--Mdir $(MODEL_BUILD)/obj \
 	-o ../tb_model_dec
@@ -39,7 +39,7 @@ MODEL_PROOF_SOURCES := $(filter-out dv/tb/model/tb_model_dec.sv,$(MODEL_SOURCES)
 MODEL_PROOF_FLAGS := --binary --timing --assert -O1 -j 2 \
 	+define+FTH_PROOF_SIZE \
 	--top-module tb_model_proof \
-	+incdir+dv/model \
+	+incdir+dv/model +incdir+dv/tb/model \
 	-CFLAGS -O1 \
 	--Mdir $(MODEL_PROOF_BUILD)/obj \
 	-o ../tb_model_proof
@@ -53,6 +53,6 @@ test-model_proof: model_proof
 
 build-model_proof: $(MODEL_PROOF_BIN)
 
-$(MODEL_PROOF_BIN): $(MODEL_PROOF_SOURCES) $(wildcard dv/model/*.svh)
+$(MODEL_PROOF_BIN): $(MODEL_PROOF_SOURCES) $(wildcard dv/model/*.svh dv/tb/model/*.svh)
 	@mkdir -p $(MODEL_PROOF_BUILD)
 	$(VERILATOR) $(MODEL_PROOF_FLAGS) $(MODEL_PROOF_SOURCES)
