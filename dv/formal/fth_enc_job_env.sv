@@ -17,8 +17,9 @@ module fth_enc_job_env
     input logic            i_emask_valid,
     input fth_emask_beat_t i_emask,
 
-    input logic i_cb_tready,
-    input logic i_estat_ready
+    input logic       i_cb_tready,
+    input logic       i_estat_ready,
+    input logic [3:0] i_rm_watch  // formal only, the job that the rate matcher proof follows
 );
 
   localparam int unsigned ENC_JOBS = 4;
@@ -167,42 +168,59 @@ module fth_enc_job_env
       .i_frame       (frame)
   );
 
-  fth_enc_rm_check #(
-      .HDR_DEPTH(HDR_DEPTH),
-      .OUT_DEPTH(OUT_DEPTH)
-  ) u_rm_check (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_abort        (i_enc_abort),
-      .i_frame_valid  (frame_valid),
-      .i_frame        (frame),
-      .i_hdr          (hdr),
-      .i_hdr_mark     (u_rm.u_header_fifo.mark_r),
-      .i_hdr_rd       (u_rm.u_header_fifo.rd_ptr_r),
-      .i_hdr_wr       (u_rm.u_header_fifo.wr_ptr_r),
-      .i_hdr_count    (u_rm.u_header_fifo.count_r),
-      .i_prep_held    (u_rm.prep_held_r),
-      .i_prep_work    (u_rm.u_prep.state_r != 2'd0),
-      .i_prep_done    (u_rm.u_prep.done_r),
-      .i_prep_job     (u_rm.prep_job_r),
-      .i_prep_aborted (u_rm.prep_aborted_r),
-      .i_out          (out),
-      .i_out_mark     (u_rm.u_out_fifo.mark_r),
-      .i_out_rd       (u_rm.u_out_fifo.rd_ptr_r),
-      .i_out_wr       (u_rm.u_out_fifo.wr_ptr_r),
-      .i_out_count    (u_rm.u_out_fifo.count_r),
-      .i_drain_state  (u_rm.u_drain.state_r),
-      .i_drain_job    (u_rm.u_drain.job_r),
-      .i_drain_code   (u_rm.u_drain.code_r),
-      .i_drain_started(u_rm.u_drain.started_r),
-      .i_drain_cut    (u_rm.u_drain.cut_pending_r),
-      .i_drain_beats  (u_rm.u_drain.beats_left_r),
-      .i_drain_words  (u_rm.u_drain.words_left_r),
-      .i_drain_half   (u_rm.u_drain.half_r),
-      .i_estat_valid  (estat_valid),
-      .i_estat_ready  (i_estat_ready),
-      .i_estat        (estat)
-  );
+  // The proof follows one job of a free count. Simulation follows every
+  // count at once.
+`ifdef FORMAL
+  localparam int unsigned WATCHES = 1;
+`else
+  localparam int unsigned WATCHES = 16;
+`endif
+
+  logic [3:0] rm_watch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rm_watch_r <= i_rm_watch;
+  end
+
+  for (genvar w = 0; w < WATCHES; w++) begin : g_rm_check
+    fth_enc_rm_check #(
+        .HDR_DEPTH(HDR_DEPTH),
+        .OUT_DEPTH(OUT_DEPTH)
+    ) u_rm_check (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_abort        (i_enc_abort),
+        .i_watch        ((WATCHES == 1) ? rm_watch_r : 4'(w)),
+        .i_frame_valid  (frame_valid),
+        .i_frame        (frame),
+        .i_hdr          (hdr),
+        .i_hdr_mark     (u_rm.u_header_fifo.mark_r),
+        .i_hdr_rd       (u_rm.u_header_fifo.rd_ptr_r),
+        .i_hdr_wr       (u_rm.u_header_fifo.wr_ptr_r),
+        .i_hdr_count    (u_rm.u_header_fifo.count_r),
+        .i_prep_held    (u_rm.prep_held_r),
+        .i_prep_work    (u_rm.u_prep.state_r != 2'd0),
+        .i_prep_done    (u_rm.u_prep.done_r),
+        .i_prep_job     (u_rm.prep_job_r),
+        .i_prep_aborted (u_rm.prep_aborted_r),
+        .i_out          (out),
+        .i_out_mark     (u_rm.u_out_fifo.mark_r),
+        .i_out_rd       (u_rm.u_out_fifo.rd_ptr_r),
+        .i_out_wr       (u_rm.u_out_fifo.wr_ptr_r),
+        .i_out_count    (u_rm.u_out_fifo.count_r),
+        .i_drain_state  (u_rm.u_drain.state_r),
+        .i_drain_job    (u_rm.u_drain.job_r),
+        .i_drain_code   (u_rm.u_drain.code_r),
+        .i_drain_started(u_rm.u_drain.started_r),
+        .i_drain_cut    (u_rm.u_drain.cut_pending_r),
+        .i_drain_beats  (u_rm.u_drain.beats_left_r),
+        .i_drain_words  (u_rm.u_drain.words_left_r),
+        .i_drain_half   (u_rm.u_drain.half_r),
+        .i_estat_valid  (estat_valid),
+        .i_estat_ready  (i_estat_ready),
+        .i_estat        (estat)
+    );
+  end
 
   // INPUT RULES
   // The fetcher holds a job until it is taken, hands out ring indices in
@@ -226,13 +244,11 @@ module fth_enc_job_env
 
   // The rate matcher proof cuts fth_enc at its outputs. Its headers then
   // follow what the encoder proof shows of them: each is taken in the cycle
-  // it is offered, they come in ring index order, and a JOB_OK header has a
-  // legal E.
+  // it is offered, and a JOB_OK header has a legal E.
   logic frame_legal;
 
-  assign frame_legal = !frame_valid || (frame_ready &&
-      frame.ring_idx == u_rm_check.headers_r &&
-      (frame.code != JOB_OK || (frame.e != '0 && 32'(frame.e) <= ENC_E_MAX)));
+  assign frame_legal = !frame_valid ||
+      (frame_ready && (frame.code != JOB_OK || (frame.e != '0 && 32'(frame.e) <= ENC_E_MAX)));
 
 `ifdef FORMAL
   logic first_r = 1'b1;
@@ -258,7 +274,7 @@ module fth_enc_job_env
   else $error("fth_enc_job_env: job out of sequence or with the wrong beat count");
   m_frame_legal :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) frame_legal)
-  else $error("fth_enc_job_env: header not taken, out of sequence or with an illegal E");
+  else $error("fth_enc_job_env: header not taken or with an illegal E");
 `endif
 
 endmodule

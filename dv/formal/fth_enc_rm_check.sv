@@ -8,9 +8,10 @@ module fth_enc_rm_check
     localparam int unsigned HDR_PTR_W = $clog2(HDR_DEPTH),
     localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH)
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
-    input logic i_abort,
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_abort,
+    input logic [3:0] i_watch,  // the job followed, counted modulo 16
 
     // headers, taken whenever offered
     input logic           i_frame_valid,
@@ -49,9 +50,10 @@ module fth_enc_rm_check
     input fth_status_t i_estat
 );
 
-  localparam int unsigned SEQ_W = RING_IDX_W;
-  localparam int unsigned SHADOW = 16;  // more than the jobs the unit holds
-  localparam int unsigned SHADOW_W = $clog2(SHADOW);
+  // Jobs are counted modulo 16, more than the unit holds, so a count names
+  // one held job.
+  localparam int unsigned SEQ_W = 4;
+  localparam int unsigned HELD_MAX = HDR_DEPTH + OUT_DEPTH + 3;
   localparam logic [2:0] D_IDLE = 3'd0;
   localparam logic [2:0] D_STREAM = 3'd1;
   localparam logic [2:0] D_LAST = 3'd2;
@@ -97,56 +99,63 @@ module fth_enc_rm_check
   // loaded its last beat, and a header taken in the pulse cycle.
   assign abort_from = drain_pos + SEQ_W'(drain_busy && i_drain_state != D_STREAM);
 
-  // SHADOW OF EACH JOB
-  // Headers come in ring index order, and fewer than 16 jobs are held, so
-  // the low four bits tell every held job apart.
-  logic          [SHADOW-1:0][CB_TAG_W-1:0] tag_r;
-  fth_job_code_e [SHADOW-1:0]               code_r;
-  logic          [SHADOW-1:0]               abort_r;
+  // WATCHED JOB
+  // One job is followed, the next header whose count matches i_watch, which
+  // the proof leaves free. Records at other positions are not compared.
+  logic                      watch_seen_r;
+  logic [RING_IDX_W-1:0]     ring_r;
+  logic [  CB_TAG_W-1:0]     tag_r;
+  fth_job_code_e             code_r;
+  logic                      abort_r;
+  logic                      watch_held;
+
+  assign watch_held = watch_seen_r && SEQ_W'(i_watch - statuses_r) < held;
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < SHADOW; j++) begin
-      if (i_abort && SEQ_W'(SHADOW_W'(SHADOW_W'(j) - abort_from[SHADOW_W-1:0])) <
-          headers_r - abort_from) begin
-        abort_r[j] <= 1'b1;
-      end
+    if (!i_rst_n) begin
+      watch_seen_r <= 1'b0;
+    end else if (i_frame_valid && headers_r == i_watch) begin
+      watch_seen_r <= 1'b1;
     end
-    if (i_frame_valid) begin
-      tag_r[headers_r[SHADOW_W-1:0]]   <= i_frame.tag;
-      code_r[headers_r[SHADOW_W-1:0]]  <= i_frame.code;
-      abort_r[headers_r[SHADOW_W-1:0]] <= i_abort;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_abort && SEQ_W'(i_watch - abort_from) < headers_r - abort_from) abort_r <= 1'b1;
+    if (i_frame_valid && headers_r == i_watch) begin
+      ring_r  <= i_frame.ring_idx;
+      tag_r   <= i_frame.tag;
+      code_r  <= i_frame.code;
+      abort_r <= i_abort;
     end
   end
 
   // A failed header keeps its code. A JOB_OK header ends as JOB_OK, or as
   // JOB_ABORTED or JOB_MEM_ERROR when its frame is dropped or cut.
-  function automatic logic code_fits(input logic [SEQ_W-1:0] job, input fth_job_code_e code,
-                                     input logic ok_allowed);
-    logic [SHADOW_W-1:0] s;
-    s = job[SHADOW_W-1:0];
-    if (code_r[s] != JOB_OK) return code == code_r[s];
+  function automatic logic code_fits(input fth_job_code_e code, input logic ok_allowed);
+    if (code_r != JOB_OK) return code == code_r;
     if (code == JOB_OK) return ok_allowed;
     return code == JOB_MEM_ERROR || code == JOB_ABORTED;
   endfunction
 
+  // A held record fits its job, and the watched job's record is its header.
   function automatic logic record_fits(input logic [SEQ_W-1:0] job, input fth_enc_frame_t frame);
-    return frame.ring_idx == job && frame.tag == tag_r[job[SHADOW_W-1:0]] &&
-        frame.code == code_r[job[SHADOW_W-1:0]] &&
-        (frame.code != JOB_OK || (frame.e != '0 && 32'(frame.e) <= ENC_E_MAX));
+    if (frame.code == JOB_OK && (frame.e == '0 || 32'(frame.e) > ENC_E_MAX)) return 1'b0;
+    if (!watch_seen_r || job != i_watch) return 1'b1;
+    return frame.ring_idx == ring_r && frame.tag == tag_r && frame.code == code_r;
   endfunction
 
   // STATUS
-  logic [SHADOW_W-1:0] stat_job;
-  logic                status_in_order;
-  logic                status_tagged;
-  logic                status_code;
-  logic                status_abort;
+  logic watch_status;
+  logic status_in_order;
+  logic status_tagged;
+  logic status_code;
+  logic status_abort;
 
-  assign stat_job = statuses_r[SHADOW_W-1:0];
-  assign status_in_order = i_estat.ring_idx == statuses_r;
-  assign status_tagged = i_estat.seq_tag == 16'(tag_r[stat_job]);
-  assign status_code = code_fits(statuses_r, i_estat.code, 1'b1);
-  assign status_abort = !abort_r[stat_job] || i_estat.code != JOB_OK;
+  assign watch_status = watch_seen_r && statuses_r == i_watch;
+  assign status_in_order = !watch_status || i_estat.ring_idx == ring_r;
+  assign status_tagged = !watch_status || i_estat.seq_tag == 16'(tag_r);
+  assign status_code = !watch_status || code_fits(i_estat.code, 1'b1);
+  assign status_abort = !watch_status || !abort_r || i_estat.code != JOB_OK;
 
   // TRACKING
   // Each record must agree with the job at its position, which the
@@ -167,7 +176,7 @@ module fth_enc_rm_check
       h   = i_hdr_rd + HDR_PTR_W'(i);
       job = hdr_pos + SEQ_W'(i);
       if ((HDR_PTR_W + 1)'(i) < i_hdr_count && (!record_fits(job, i_hdr[h]) ||
-          (abort_r[job[SHADOW_W-1:0]] && !i_hdr_mark[h]))) begin
+          (job == i_watch && watch_held && abort_r && !i_hdr_mark[h]))) begin
         hdr_tracked = 1'b0;
       end
     end
@@ -182,7 +191,7 @@ module fth_enc_rm_check
       o   = i_out_rd + OUT_PTR_W'(i);
       job = out_pos + SEQ_W'(i);
       if ((OUT_PTR_W + 1)'(i) < i_out_count && (!record_fits(job, i_out[o].frame) ||
-          (abort_r[job[SHADOW_W-1:0]] && !i_out_mark[o] && !i_out[o].aborted))) begin
+          (job == i_watch && watch_held && abort_r && !i_out_mark[o] && !i_out[o].aborted))) begin
         out_tracked = 1'b0;
       end
     end
@@ -190,15 +199,17 @@ module fth_enc_rm_check
 
   assign prep_tracked = i_prep_held == (i_prep_work || i_prep_done) &&
       !(i_prep_work && i_prep_done) && (!i_prep_held || (record_fits(prep_pos, i_prep_job) &&
-      !(abort_r[prep_pos[SHADOW_W-1:0]] && !i_prep_aborted)));
+      !(prep_pos == i_watch && watch_held && abort_r && !i_prep_aborted)));
 
   // A frame that an abort caught has a cut pending, and a decided code fits
   // the job. Words follow beats two to one, so a frame that loads its
   // natural last beat has popped its last word.
   always_comb begin
-    logic [SHADOW_W-1:0] s;
+    logic                watched;
+    logic                ok_allowed;
     logic [BEAT_CNT_W:0] words_due;
-    s = drain_pos[SHADOW_W-1:0];
+    watched = drain_pos == i_watch && watch_held;
+    ok_allowed = !(watched && abort_r);
     words_due = ((BEAT_CNT_W + 1)'(i_drain_beats) + (BEAT_CNT_W + 1)'(i_drain_half) +
         (BEAT_CNT_W + 1)'(1)) >> 1;
     drain_tracked = 1'b1;
@@ -210,18 +221,19 @@ module fth_enc_rm_check
       end
       if (i_drain_state == D_STREAM && (i_drain_code != JOB_OK || i_drain_beats == '0 ||
           FB_CNT_W'(words_due) != i_drain_words || (i_drain_cut && !i_drain_started) ||
-          (abort_r[s] && !(i_drain_started && i_drain_cut)))) begin
+          (watched && abort_r && !(i_drain_started && i_drain_cut)))) begin
         drain_tracked = 1'b0;
       end
       if (i_drain_state == D_LAST && i_drain_code == JOB_OK && i_drain_words != '0) begin
         drain_tracked = 1'b0;
       end
       if ((i_drain_state == D_LAST || i_drain_state == D_STATUS) &&
-          (!code_fits(drain_pos, i_drain_code, 1'b1) || (abort_r[s] && i_drain_code == JOB_OK)))
+          ((watched && !code_fits(i_drain_code, ok_allowed)) || (!ok_allowed && i_drain_code == JOB_OK)))
       begin
         drain_tracked = 1'b0;
       end
-      if (i_drain_state == D_DROP && !code_fits(drain_pos, i_drain_code, 1'b0)) begin
+      if (i_drain_state == D_DROP &&
+          (i_drain_code == JOB_OK || (watched && !code_fits(i_drain_code, 1'b0)))) begin
         drain_tracked = 1'b0;
       end
     end
@@ -231,7 +243,8 @@ module fth_enc_rm_check
     end
   end
 
-  assign count_tracked = hdr_pos + SEQ_W'(i_hdr_count) == headers_r && held < SEQ_W'(SHADOW);
+  assign count_tracked = hdr_pos + SEQ_W'(i_hdr_count) == headers_r && held <= SEQ_W'(HELD_MAX) &&
+      (watch_seen_r || SEQ_W'(i_watch - statuses_r) >= held);
 
   assign tracked = hdr_tracked && out_tracked && prep_tracked && drain_tracked && count_tracked;
 
@@ -265,7 +278,7 @@ module fth_enc_rm_check
       i_rst_n && i_abort && i_drain_state == D_STREAM && i_drain_started);
   c_cut_status :
   cover property (@(posedge i_clk)
-      i_rst_n && take_status && code_r[stat_job] == JOB_OK && i_estat.code == JOB_ABORTED);
+      i_rst_n && take_status && watch_status && code_r == JOB_OK && i_estat.code == JOB_ABORTED);
   c_dropped_status :
   cover property (@(posedge i_clk)
       i_rst_n && i_drain_state == D_DROP && !i_drain_started && i_drain_words != '0);
@@ -296,21 +309,19 @@ module fth_enc_rm_check
 
   a_status_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_status |-> status_in_order)
-  else $error("fth_enc_rm_check: status of ring index %0d, expected %0d", i_estat.ring_idx,
-                statuses_r);
+  else $error("fth_enc_rm_check: status of ring index %0d, header %0d", i_estat.ring_idx, ring_r);
 
   a_status_tagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_status |-> status_tagged)
-  else $error("fth_enc_rm_check: status TAG %0h of job %0d", i_estat.seq_tag, statuses_r);
+  else $error("fth_enc_rm_check: status TAG %0h, header %0h", i_estat.seq_tag, tag_r);
 
   a_status_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_status |-> status_code)
-  else $error("fth_enc_rm_check: code %0d for job %0d with header code %0d", i_estat.code,
-                statuses_r, code_r[stat_job]);
+  else $error("fth_enc_rm_check: code %0d for a header of code %0d", i_estat.code, code_r);
 
   a_status_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_status |-> status_abort)
-  else $error("fth_enc_rm_check: job %0d caught by an abort ends JOB_OK", statuses_r);
+  else $error("fth_enc_rm_check: job caught by an abort ends JOB_OK");
 
   a_rm_jobs_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
