@@ -188,6 +188,50 @@ formal:
 	    tail -n 5 $(BUILD)/formal/$$tb.log; fail=1; fi; \
 	done; [ $$fail -eq 0 ]
 
+# FORMAL, ENCODE JOB ACCOUNTING
+# Jobs taken by fth_enc to the headers it sends, and headers taken by fth_rm
+# to the statuses it offers, each closed by induction with the datapaths cut.
+# The SVA testbench runs both checkers on the whole encode path.
+FORMAL_ENC_TASKS := header offer cover
+FORMAL_ENC_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_if_pkg.sv rtl/pkg/fth_tables_pkg.sv \
+	rtl/mem/fth_mem_pkg.sv rtl/mem/fth_secded_enc.sv rtl/mem/fth_secded_dec.sv \
+	rtl/mem/sim/fth_sim_sram.sv rtl/mem/sim/fakeram7_64x256.sv rtl/mem/fth_ram_sp_cell.sv \
+	rtl/mem/fth_ram_1r1w_cell.sv rtl/mem/fth_ram_secded.sv rtl/mem/fth_ram_grid.sv \
+	rtl/mem/fth_ram_sp.sv rtl/mem/fth_ram_1r1w.sv rtl/mem/fth_flop_par.sv \
+	rtl/enc/fth_enc_pkg.sv rtl/enc/fth_enc_crc.sv rtl/enc/fth_enc_ins.sv rtl/enc/fth_enc_xform.sv \
+	rtl/enc/fth_enc.sv rtl/enc/fth_rm_pkg.sv rtl/enc/fth_rm_fifo.sv rtl/enc/fth_rm_prep.sv \
+	rtl/enc/fth_rm_cw_store.sv rtl/enc/fth_rm_walk.sv rtl/enc/fth_rm_select.sv \
+	rtl/enc/fth_rm_pack.sv rtl/enc/fth_rm_fbuf.sv rtl/enc/fth_rm_drain.sv rtl/enc/fth_rm.sv \
+	dv/formal/fth_enc_job_check.sv dv/formal/fth_enc_rm_check.sv dv/formal/fth_enc_job_env.sv \
+	dv/formal/tb_enc_job.sv
+
+.PHONY: formal-enc
+formal: formal-enc
+
+formal-enc:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for t in $(FORMAL_ENC_TASKS); do \
+	  dir=$(BUILD)/formal/enc_$$t; rm -rf $$dir; \
+	  timeout 300 sby -f -d $$dir dv/formal/enc.sby $$t > $$dir.log 2>&1; \
+	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	  if [ "$$status" = PASS ]; then \
+	    if [ $$t = cover ]; then echo "formal: enc_$$t: PASS, every cover reached"; \
+	    else echo "formal: enc_$$t: PASS, proved by k-induction"; fi; \
+	  else echo "formal: enc_$$t: FAILED ($${status:-no status})"; \
+	    grep -E "summary|ERROR" $$dir/logfile.txt 2>/dev/null | tail -n 20; fail=1; fi; \
+	done; [ $$fail -eq 0 ]
+	@if ! $(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_enc_job \
+	  --timescale 1ns/1ps -CFLAGS -O1 --Mdir $(BUILD)/formal/sva_tb_enc_job -o tb_enc_job \
+	  $(FORMAL_ENC_SVA) > $(BUILD)/formal/tb_enc_job_build.log 2>&1; then \
+	  echo "formal: tb_enc_job: SVA build FAILED"; tail -n 30 $(BUILD)/formal/tb_enc_job_build.log; \
+	  exit 1; fi
+	@$(BUILD)/formal/sva_tb_enc_job/tb_enc_job +seed=1 > $(BUILD)/formal/tb_enc_job.log 2>&1; rc=$$?; \
+	grep "^tb_enc_job:" $(BUILD)/formal/tb_enc_job.log; \
+	if [ $$rc -eq 0 ] && grep -qx PASS $(BUILD)/formal/tb_enc_job.log && \
+	  ! grep -q "%Error" $(BUILD)/formal/tb_enc_job.log; then echo "formal: tb_enc_job: SVA run passed"; \
+	else echo "formal: tb_enc_job: SVA run FAILED"; grep -m 10 "%Error" $(BUILD)/formal/tb_enc_job.log; \
+	  tail -n 5 $(BUILD)/formal/tb_enc_job.log; exit 1; fi
+
 clean:
 	rm -rf $(BUILD)
 

@@ -34,7 +34,8 @@ module tb_enc_job;
       .i_emask_valid    (emask_valid),
       .i_emask          (emask),
       .i_cb_tready      (cb_tready),
-      .i_estat_ready    (estat_ready)
+      .i_estat_ready    (estat_ready),
+      .i_rm_watch       (4'd0)
   );
 
   always_ff @(posedge clk) now <= rst_n ? now + 32'd1 : '0;
@@ -267,7 +268,7 @@ module tb_enc_job;
     ready_pct  = 100;
     stop_jobs  = 1'b1;
     drain = 0;
-    while (drain < 20_000 && (ejob_valid || pay_left != 0 || (u_env.u_job_check.held != '0 || u_env.u_rm_check.held != '0))) begin
+    while (drain < 20_000 && (ejob_valid || pay_left != 0 || (u_env.u_job_check.held != '0 || u_env.g_rm_check[0].u_rm_check.held != '0))) begin
       #0.5;
       draw_cycle();
       @(posedge clk);
@@ -275,13 +276,13 @@ module tb_enc_job;
     end
 
     $display("tb_enc_job: %0d jobs accepted, %0d statuses, %0d still held", accepted, statuses,
-             u_env.u_job_check.held + u_env.u_rm_check.held);
+             int'(u_env.u_job_check.held) + int'(u_env.g_rm_check[0].u_rm_check.held));
     $display("tb_enc_job: codes OK %0d, AXI %0d, illegal %0d, memory %0d, aborted %0d",
              codes[JOB_OK], codes[JOB_AXI_ERROR], codes[JOB_ILLEGAL], codes[JOB_MEM_ERROR],
              codes[JOB_ABORTED]);
     $display("tb_enc_job: %0d coded-bit beats, %0d frames cut, %0d abort pulses, %0d resets",
              beats, cut_frames, aborts, resets);
-    if ((u_env.u_job_check.held != '0 || u_env.u_rm_check.held != '0) || codes[JOB_OK] == 0 || codes[JOB_AXI_ERROR] == 0 ||
+    if ((u_env.u_job_check.held != '0 || u_env.g_rm_check[0].u_rm_check.held != '0) || codes[JOB_OK] == 0 || codes[JOB_AXI_ERROR] == 0 ||
         codes[JOB_ILLEGAL] == 0 || codes[JOB_MEM_ERROR] == 0 || codes[JOB_ABORTED] == 0 ||
         cut_frames == 0) begin
       $display("FAIL: jobs left after the drain, or a job code or a cut frame not reached");
