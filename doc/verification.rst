@@ -1677,13 +1677,218 @@ Limits
   search unit can stand ahead of a status in ``fth_dma_wr``, so the post
   bound at the top level adds their transfer time. The ordering of record
   writes before their batch's status is not part of this proof.
-- The proof starts at the status request ports. That every accepted batch or
-  encode job offers exactly one status is not proved. It is checked in
-  simulation by ``a_status_per_job`` in ``fth_srch``,
-  ``a_search_status_per_job`` and ``a_encode_status_per_job`` in ``fth_dma``
-  and the scoreboards of the top-level tests.
+- The proof starts at the status request ports. That every accepted batch
+  offers exactly one status is not proved. It is checked in simulation by
+  ``a_status_per_job`` in ``fth_srch``, ``a_search_status_per_job`` in
+  ``fth_dma`` and the scoreboards of the top-level tests. For encode jobs the
+  encode job-accounting proof below covers it from the job port of fth_enc,
+  and ``a_encode_status_per_job`` in ``fth_dma`` checks it in simulation.
 - The log RAM contents and the APB read of the head entry are not covered.
   A pushed entry is checked at the write port of the RAM.
+
+Encode job-accounting proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An encode job is accepted when fth_enc takes it from the fetcher. fth_enc
+sends one header per job to fth_rm in acceptance order, and fth_rm offers
+one status per header on its status port. We prove with SymbiYosys that
+every accepted job gives exactly one header, in order, with the job's ring
+index and TAG and a code that fits what the job met, and that every header
+gives exactly one status, in order, with the header's ring index, TAG and
+code. The status path proof above takes it from there to the producer index
+of ESR. The same properties run as SVA in Verilator on the whole encode
+path.
+
+The proof is split at the header port. One induction over both units, with
+a record of every held job in the checker, did not finish within 300
+seconds, and neither did the fth_rm half with a record of every job, so
+that half follows one watched job instead. Each half is proved with the
+other unit's outputs free, under the rules that the header half proves.
+
+Harness
+^^^^^^^
+
+``fth_enc_job_env`` contains the real ``fth_enc`` and ``fth_rm`` of the
+shipped build, wired as in ``fth_top``. Nothing is resized. The job and
+payload ports, the mask port of fth_frz, coded-bit TREADY, status READY,
+ENC_ABORT and the cycle counter are free inputs. Two checkers are
+instantiated in the harness and read the units' registers by hierarchical
+name:
+
+- ``fth_enc_job_check`` follows the job table and the payload intake of
+  fth_enc. It keeps a record of the TAG, failed read, legality (from the
+  legal set of ``standard.rst``, written apart from fth_enc), payload memory
+  error and abort of every held job, indexed by ring index.
+- ``fth_enc_rm_check`` follows the header queue, the shape stage, the
+  output queue, the drain and the status register of fth_rm. It counts
+  headers and statuses modulo 16 and keeps the ring index, TAG and code of
+  one watched job, the next header whose count equals ``i_watch``. The proof
+  leaves ``i_watch`` free, so the properties hold for every job. The
+  simulation instantiates the checker 16 times, once for each count.
+
+The datapaths are cut with Yosys ``cutpoint`` at the outputs of the
+instances below, whose outputs then take any value in every cycle. A cut
+therefore admits more behaviour than the real unit, never less, and no
+property depends on what a cut unit computes.
+
+======================================  ==========================================
+cut instance                            left out
+======================================  ==========================================
+``u_enc.u_pay_even``, ``u_pay_odd``     payload RAM reads, including
+                                        uncorrectable errors at any time
+``u_enc.u_ins``                         insertion pipeline: u beats, their job
+                                        tags and read error pulses
+``u_enc.u_xform``                       transform: done pulses for any job with
+                                        any check result, drain room, bank frees
+                                        and codeword beats
+``u_rm.u_cw_store``                     codeword banks: fresh flags, CW TREADY,
+                                        read bits and parity errors
+``u_rm.u_walk``, ``u_select``,          interleaver walk, bit selection, packing
+``u_pack``                              and codeword parity events
+``u_rm.u_fbuf``                         frame buffer: words, poison and space
+                                        flags at any time
+``u_rm`` (task ``header``)              all of fth_rm, header READY free
+``u_enc`` (tasks ``offer``, ``cover``)  all of fth_enc, headers free under the
+                                        input rules
+======================================  ==========================================
+
+The frame buffer macro is replaced by ``fth_enc_macro_stub``, which returns
+zero, because its reads are cut with the frame buffer. The payload CRC
+stage of fth_enc is kept, because its done pulse completes a payload.
+
+Properties
+^^^^^^^^^^
+
+Each property is written twice in its checker, as a clocked assertion of
+one boolean for sby under ``FORMAL``, and otherwise as a concurrent
+assertion with an implication and a message.
+
+=====================  ======  ================================================
+property               task    holds when
+=====================  ======  ================================================
+a_header_has_job       header  a header is sent only while a job is held
+a_header_in_order      header  the n-th header carries ring index n
+a_header_tagged        header  the header carries its job's TAG
+a_header_code          header  a failed read gives JOB_AXI_ERROR, then an
+                               illegal (A, E) JOB_ILLEGAL, then a payload beat
+                               with ``mem_err`` JOB_MEM_ERROR, then an abort
+                               JOB_ABORTED or JOB_MEM_ERROR, and otherwise the
+                               code is JOB_OK or JOB_MEM_ERROR
+a_header_legal         header  a JOB_OK header has E of 1 to 8,192
+a_jobs_held            header  no more than four jobs wait for their header
+a_status_has_job       offer   a status is offered only while a header is held
+a_status_in_order      offer   the n-th status carries the ring index of the
+                               n-th header
+a_status_tagged        offer   the status carries the header's TAG
+a_status_code          offer   a failed header keeps its code, and a JOB_OK
+                               header ends JOB_OK, JOB_ABORTED or JOB_MEM_ERROR
+a_status_abort         offer   a job held when ENC_ABORT pulses, other than a
+                               frame whose last beat was loaded before the
+                               pulse, does not end JOB_OK
+a_rm_jobs_held         offer   headers taken less statuses offered equals the
+                               jobs in the header queue, the shape stage, the
+                               output queue, the drain and the status register
+=====================  ======  ================================================
+
+An abort is followed from the table of fth_enc down to the drain. In the
+header task it catches the jobs in the table and the job taken in the pulse
+cycle. In the offer task it catches every job held by fth_rm, and a header
+taken in the pulse cycle, except a frame in the drain that has loaded its
+last beat or the status in the register.
+
+Together the two tasks and the status path proof say that the n-th accepted
+encode job posts exactly one status, the n-th of the ring, whatever aborts,
+illegal descriptors, failed reads and memory errors it meets. Order and
+identity rest on the ring index, which the fetcher hands out in sequence.
+
+``a_enc_tracked`` and ``a_rm_tracked`` tie the records of the units to the
+jobs at their positions: table entries to their jobs, each queue's write
+pointer to its read pointer and count, the shape stage to its
+``prep_held_r``, the drain's beat and word counts to each other, and the
+drain code to its state. Neither task closes by induction without its own.
+
+Input rules
+^^^^^^^^^^^
+
+- Reset is asserted in the first cycle.
+- A job is held with its contents until it is taken (``a_job_stable`` in
+  ``fth_dma_fetch``).
+- Jobs come with ring indices 0, 1, 2 and so on from reset, modulo 256, as
+  on a ring of 256 entries. The fetcher consumes descriptors in ring order
+  (``a_cons_in_order`` in ``fth_dma_fetch``). This rule is not proved here.
+- A job has ``pay_beats`` of ``ceil(A / 128)``, or none after a failed read
+  (``a_pay_beats`` in ``fth_enc``).
+- In the offer and cover tasks, a header is taken in the cycle it is offered
+  (``a_frame_taken`` in ``fth_enc``), and a JOB_OK header has E of 1 to
+  8,192, which ``a_header_legal`` proves.
+
+Payload beats, mask beats and the ready inputs are not constrained, so a
+mask answer may come at any time and with any length.
+
+Depth and run time
+^^^^^^^^^^^^^^^^^^
+
+Both tasks are full proofs by k-induction (sby ``prove`` mode) with depth 4,
+and both also close at depth 2. The cover task reaches five cases within 30
+steps: a frame dropped before its first beat (step 9), a JOB_OK header that
+ends JOB_ABORTED (step 10), an abort in mid-frame (step 10), a failed header
+whose status leaves while a frame streams (step 14), and both queues of
+fth_rm full (step 28). Covers of fth_enc are not written.
+
+SIZE_MEASURED
+
+Simulation
+^^^^^^^^^^
+
+``tb_enc_job`` drives ``fth_enc_job_env`` with every unit real for 200,000
+cycles at seed 1. Stand-ins play the fetcher (random A and E, 0 to 9 %
+failed reads and illegal descriptors, payload ``mem_err``) and fth_frz (N
+and the mode by the rules of fth_frz, information bits on the lowest K
+positions, mask ``err``). TREADY, status READY and the other readies are
+random, ENC_ABORT pulses at random, rates are redrawn every 5,000 cycles and
+resets come at random. Both checkers run on every cycle, and the input rules
+are checked as assertions. At the end the testbench drains with every ready
+high and fails if a job is still held or if a job code or a cut frame was
+not seen.
+
+SIM_MEASURED
+
+Planted faults
+^^^^^^^^^^^^^^
+
+We applied each fault below to a copy of the RTL, with ``a_enc_tracked``
+and ``a_rm_tracked`` removed from the copy of the checkers, and ran the
+task that should catch it as a bounded check from reset (sby ``bmc`` mode).
+A bounded check stops at its first failing step, so the last column lists
+the properties that fail there.
+
+FAULT_TABLE
+
+Limits
+^^^^^^
+
+- Progress is not proved. The properties say that no job is lost,
+  duplicated or reordered and that every held job is counted, but not that
+  a held job reaches its status. A deadlock of a cut unit, or of the
+  handshakes between the units, would pass the proof. Simulation and the
+  top-level tests drain every job.
+- The fetcher is outside the harness. That every consumed descriptor is
+  delivered as one job in ring order is assumed, and checked only by the
+  assertions of ``fth_dma_fetch``.
+- The cut units are not checked at all by the proof. Their outputs may do
+  things that the real units never do, which only widens what is proved,
+  but faults inside them are left to the unit tests and to ``tb_enc_job``.
+- The ring index identifies a job only on a ring of 256 entries. On a
+  smaller ring the same fetcher logic hands out the same sequence masked to
+  the ring size, which the proof does not cover.
+- The two halves are proved apart. The header rules assumed by the offer
+  task are those that the header task proves, except the ring index order,
+  which the offer task does not need.
+- The status code is checked against the events that the checkers see. A
+  memory error reported by a cut unit may make any job end JOB_MEM_ERROR,
+  so a wrong JOB_MEM_ERROR is not caught.
+- The held-status fault K19 of the status path lies in ``fth_csr_log``,
+  after the status port where this proof ends, so it is not touched here.
 
 Mutants
 -------

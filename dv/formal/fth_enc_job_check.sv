@@ -2,7 +2,7 @@ module fth_enc_job_check
   import fth_pkg::*;
   import fth_if_pkg::*;
 #(
-    parameter int unsigned ENC_JOBS   = 4,
+    parameter  int unsigned ENC_JOBS  = 4,
     localparam int unsigned ENC_PTR_W = $clog2(ENC_JOBS) + 1,
     localparam int unsigned ENC_IDX_W = ENC_PTR_W - 1
 ) (
@@ -208,8 +208,10 @@ module fth_enc_job_check
 
   a_header_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_valid |-> header_in_order)
-  else $error("fth_enc_job_check: header of ring index %0d, expected %0d", i_frame.ring_idx,
-                headers_r);
+  else
+    $error(
+        "fth_enc_job_check: header of ring index %0d, expected %0d", i_frame.ring_idx, headers_r
+    );
 
   a_header_tagged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frame_valid |-> header_tagged)

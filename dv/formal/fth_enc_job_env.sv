@@ -19,7 +19,7 @@ module fth_enc_job_env
 
     input logic       i_cb_tready,
     input logic       i_estat_ready,
-    input logic [3:0] i_rm_watch  // formal only, the job that the rate matcher proof follows
+    input logic [3:0] i_rm_watch      // formal only, the job that the rate matcher proof follows
 );
 
   localparam int unsigned ENC_JOBS = 4;
@@ -27,24 +27,24 @@ module fth_enc_job_env
   localparam int unsigned OUT_DEPTH = 4;
 
   // ENCODER AND RATE MATCHER
-  logic                            ejob_ready;
-  logic                            epay_ready;
-  logic                            emask_req_valid;
-  fth_emask_req_t                  emask_req;
-  logic                            emask_ready;
-  logic                            frame_valid;
-  logic                            frame_ready;
-  fth_enc_frame_t                  frame;
-  logic                            cw_valid;
-  logic                            cw_ready;
-  fth_cw_beat_t                    cw;
-  logic                            cb_tvalid;
-  logic            [CB_DATA_W-1:0] cb_tdata;
-  logic                            cb_tlast;
-  logic            [CB_USER_W-1:0] cb_tuser;
-  logic                            estat_valid;
-  fth_status_t                     estat;
-  logic            [          5:0] unused_out;
+  logic                           ejob_ready;
+  logic                           epay_ready;
+  logic                           emask_req_valid;
+  fth_emask_req_t                 emask_req;
+  logic                           emask_ready;
+  logic                           frame_valid;
+  logic                           frame_ready;
+  fth_enc_frame_t                 frame;
+  logic                           cw_valid;
+  logic                           cw_ready;
+  fth_cw_beat_t                   cw;
+  logic                           cb_tvalid;
+  logic           [CB_DATA_W-1:0] cb_tdata;
+  logic                           cb_tlast;
+  logic           [CB_USER_W-1:0] cb_tuser;
+  logic                           estat_valid;
+  fth_status_t                    estat;
+  logic           [          5:0] unused_out;
 
   fth_enc u_enc (
       .i_clk            (i_clk),
@@ -113,13 +113,13 @@ module fth_enc_job_env
   fth_rm_out_job_t [OUT_DEPTH-1:0]                 out;
 
   for (genvar j = 0; j < ENC_JOBS; j++) begin : g_enc
-    assign enc_ring[j]    = u_enc.entry_r[j].ring_idx;
-    assign enc_tag[j]     = u_enc.entry_r[j].tag;
-    assign enc_e[j]       = u_enc.entry_r[j].e;
-    assign enc_axi[j]     = u_enc.entry_r[j].axi_err;
-    assign enc_illegal[j] = u_enc.entry_r[j].illegal;
-    assign enc_mem[j]     = u_enc.entry_r[j].mem_err;
-    assign enc_aborted[j] = u_enc.entry_r[j].aborted;
+    assign enc_ring[j]     = u_enc.entry_r[j].ring_idx;
+    assign enc_tag[j]      = u_enc.entry_r[j].tag;
+    assign enc_e[j]        = u_enc.entry_r[j].e;
+    assign enc_axi[j]      = u_enc.entry_r[j].axi_err;
+    assign enc_illegal[j]  = u_enc.entry_r[j].illegal;
+    assign enc_mem[j]      = u_enc.entry_r[j].mem_err;
+    assign enc_aborted[j]  = u_enc.entry_r[j].aborted;
     assign enc_pay_done[j] = u_enc.entry_r[j].pay_done;
   end
 
@@ -240,7 +240,9 @@ module fth_enc_job_env
 
   assign ejob_held = !ejob_wait_r || (i_ejob_valid && i_ejob == ejob_r);
   assign ejob_legal = !i_ejob_valid || (i_ejob.ring_idx == u_job_check.accepted_r &&
-      i_ejob.pay_beats == (i_ejob.axi_err ? '0 : enc_pay_beats(i_ejob.desc.a)));
+      i_ejob.pay_beats == (i_ejob.axi_err ? '0 : enc_pay_beats(
+      i_ejob.desc.a
+  )));
 
   // The rate matcher proof cuts fth_enc at its outputs. Its headers then
   // follow what the encoder proof shows of them: each is taken in the cycle

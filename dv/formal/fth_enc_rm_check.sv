@@ -3,8 +3,8 @@ module fth_enc_rm_check
   import fth_if_pkg::*;
   import fth_rm_pkg::*;
 #(
-    parameter int unsigned HDR_DEPTH  = 4,
-    parameter int unsigned OUT_DEPTH  = 4,
+    parameter  int unsigned HDR_DEPTH = 4,
+    parameter  int unsigned OUT_DEPTH = 4,
     localparam int unsigned HDR_PTR_W = $clog2(HDR_DEPTH),
     localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH)
 ) (
@@ -24,7 +24,7 @@ module fth_enc_rm_check
     input logic           [HDR_PTR_W-1:0] i_hdr_wr,
     input logic           [  HDR_PTR_W:0] i_hdr_count,
     input logic                           i_prep_held,
-    input logic                           i_prep_work,     // fth_rm_prep computing a shape
+    input logic                           i_prep_work,    // fth_rm_prep computing a shape
     input logic                           i_prep_done,
     input fth_enc_frame_t                 i_prep_job,
     input logic                           i_prep_aborted,
@@ -102,12 +102,12 @@ module fth_enc_rm_check
   // WATCHED JOB
   // One job is followed, the next header whose count matches i_watch, which
   // the proof leaves free. Records at other positions are not compared.
-  logic                      watch_seen_r;
-  logic [RING_IDX_W-1:0]     ring_r;
-  logic [  CB_TAG_W-1:0]     tag_r;
-  fth_job_code_e             code_r;
-  logic                      abort_r;
-  logic                      watch_held;
+  logic                           watch_seen_r;
+  logic          [RING_IDX_W-1:0] ring_r;
+  logic          [  CB_TAG_W-1:0] tag_r;
+  fth_job_code_e                  code_r;
+  logic                           abort_r;
+  logic                           watch_held;
 
   assign watch_held = watch_seen_r && SEQ_W'(i_watch - statuses_r) < held;
 
@@ -175,8 +175,9 @@ module fth_enc_rm_check
       logic [    SEQ_W-1:0] job;
       h   = i_hdr_rd + HDR_PTR_W'(i);
       job = hdr_pos + SEQ_W'(i);
-      if ((HDR_PTR_W + 1)'(i) < i_hdr_count && (!record_fits(job, i_hdr[h]) ||
-          (job == i_watch && watch_held && abort_r && !i_hdr_mark[h]))) begin
+      if ((HDR_PTR_W + 1)'(i) < i_hdr_count && (!record_fits(
+              job, i_hdr[h]
+          ) || (job == i_watch && watch_held && abort_r && !i_hdr_mark[h]))) begin
         hdr_tracked = 1'b0;
       end
     end
@@ -190,16 +191,19 @@ module fth_enc_rm_check
       logic [    SEQ_W-1:0] job;
       o   = i_out_rd + OUT_PTR_W'(i);
       job = out_pos + SEQ_W'(i);
-      if ((OUT_PTR_W + 1)'(i) < i_out_count && (!record_fits(job, i_out[o].frame) ||
-          (job == i_watch && watch_held && abort_r && !i_out_mark[o] && !i_out[o].aborted))) begin
+      if ((OUT_PTR_W + 1)'(i) < i_out_count && (!record_fits(
+              job, i_out[o].frame
+          ) || (job == i_watch && watch_held && abort_r && !i_out_mark[o] && !i_out[o].aborted))
+              ) begin
         out_tracked = 1'b0;
       end
     end
   end
 
   assign prep_tracked = i_prep_held == (i_prep_work || i_prep_done) &&
-      !(i_prep_work && i_prep_done) && (!i_prep_held || (record_fits(prep_pos, i_prep_job) &&
-      !(prep_pos == i_watch && watch_held && abort_r && !i_prep_aborted)));
+      !(i_prep_work && i_prep_done) && (!i_prep_held || (record_fits(
+      prep_pos, i_prep_job
+  ) && !(prep_pos == i_watch && watch_held && abort_r && !i_prep_aborted)));
 
   // A frame that an abort caught has a cut pending, and a decided code fits
   // the job. Words follow beats two to one, so a frame that loads its
@@ -227,18 +231,18 @@ module fth_enc_rm_check
       if (i_drain_state == D_LAST && i_drain_code == JOB_OK && i_drain_words != '0) begin
         drain_tracked = 1'b0;
       end
-      if ((i_drain_state == D_LAST || i_drain_state == D_STATUS) &&
-          ((watched && !code_fits(i_drain_code, ok_allowed)) || (!ok_allowed && i_drain_code == JOB_OK)))
-      begin
+      if ((i_drain_state == D_LAST || i_drain_state == D_STATUS) && ((watched && !code_fits(
+              i_drain_code, ok_allowed
+          )) || (!ok_allowed && i_drain_code == JOB_OK))) begin
         drain_tracked = 1'b0;
       end
-      if (i_drain_state == D_DROP &&
-          (i_drain_code == JOB_OK || (watched && !code_fits(i_drain_code, 1'b0)))) begin
+      if (i_drain_state == D_DROP && (i_drain_code == JOB_OK || (watched && !code_fits(
+              i_drain_code, 1'b0
+          )))) begin
         drain_tracked = 1'b0;
       end
     end
-    if (i_estat_valid &&
-        !(status_in_order && status_tagged && status_code && status_abort)) begin
+    if (i_estat_valid && !(status_in_order && status_tagged && status_code && status_abort)) begin
       drain_tracked = 1'b0;
     end
   end

@@ -5,19 +5,19 @@ module tb_enc_job;
 
   localparam int unsigned CYCLES = 200_000;
 
-  logic            clk;
-  logic            rst_n;
-  logic [    31:0] now;
-  logic            enc_abort;
-  logic            ejob_valid;
-  fth_enc_job_t    ejob;
-  logic            epay_valid;
-  fth_pay_beat_t   epay;
-  logic            emask_req_ready;
-  logic            emask_valid;
-  fth_emask_beat_t emask;
-  logic            cb_tready;
-  logic            estat_ready;
+  logic                   clk;
+  logic                   rst_n;
+  logic            [31:0] now;
+  logic                   enc_abort;
+  logic                   ejob_valid;
+  fth_enc_job_t           ejob;
+  logic                   epay_valid;
+  fth_pay_beat_t          epay;
+  logic                   emask_req_ready;
+  logic                   emask_valid;
+  fth_emask_beat_t        emask;
+  logic                   cb_tready;
+  logic                   estat_ready;
 
   always #1 clk = ~clk;
 
@@ -80,13 +80,13 @@ module tb_enc_job;
   end
 
   // FETCHER STAND-IN
-  int pay_left;
-  int axi_pct;
-  int illegal_pct;
-  int mem_pct;
-  int abort_rate;
-  int ready_pct;
-  int e_max;
+  int   pay_left;
+  int   axi_pct;
+  int   illegal_pct;
+  int   mem_pct;
+  int   abort_rate;
+  int   ready_pct;
+  int   e_max;
   logic stop_jobs;
 
   function automatic int crc_bits(input int a);
@@ -132,7 +132,7 @@ module tb_enc_job;
     int e;
   } request_t;
 
-  request_t requests[$];
+  request_t requests     [$];
   int       answer_row;
   int       answer_rows;
   int       answer_n_log;
@@ -172,7 +172,7 @@ module tb_enc_job;
     k = requests[0].k;
     e = requests[0].e;
     base = 64 * answer_row;
-    emask       = '0;
+    emask = '0;
     emask.n_log = LOG_N_W'(answer_n_log);
     emask.mode  = (e >= (1 << answer_n_log)) ? RM_REPEAT : (16 * k <= 7 * e) ? RM_PUNCTURE :
         RM_SHORTEN;
@@ -243,10 +243,10 @@ module tb_enc_job;
     int drain;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    clk   = 1'b0;
+    clk = 1'b0;
     stop_jobs = 1'b0;
-    ejob  = '0;
-    epay  = '0;
+    ejob = '0;
+    epay = '0;
     emask = '0;
     reset_block();
     draw_regime();
@@ -265,8 +265,8 @@ module tb_enc_job;
 
     // Drain with every ready high and no new job
     abort_rate = 0;
-    ready_pct  = 100;
-    stop_jobs  = 1'b1;
+    ready_pct = 100;
+    stop_jobs = 1'b1;
     drain = 0;
     while (drain < 20_000 && (ejob_valid || pay_left != 0 || (u_env.u_job_check.held != '0 || u_env.g_rm_check[0].u_rm_check.held != '0))) begin
       #0.5;

@@ -154,9 +154,12 @@ No unit has been placed or routed.
   Coverage). Toggle coverage is not collected.
 - The job-accounting proof covers the status path from the status requests
   to the producer index and the error log (`make formal`). The write
-  engine's done rule is assumed there and checked only in simulation, and
-  that every accepted job offers exactly one status is checked by the RTL
-  assertions and the top-level scoreboards, not proved.
+  engine's done rule is assumed there and checked only in simulation. That
+  every accepted search batch offers exactly one status is checked by the RTL
+  assertions and the top-level scoreboards, not proved. For encode jobs it is
+  proved from the job port of fth_enc to the status port of fth_rm, with the
+  datapaths cut, the fetcher's ring order assumed and no progress bound, so
+  a job that never reaches its status is caught only in simulation.
 - The false-alarm figure has little margin. The thresholds reset to 4095,
   which disables them, and about 0.76 CRC passes are expected in 200,000
   noise-only hypotheses at eight RNTIs. Thresholds below 4095 and AL 1 and
