@@ -1782,9 +1782,9 @@ a_status_in_order      offer   the n-th status carries the ring index of the
 a_status_tagged        offer   the status carries the header's TAG
 a_status_code          offer   a failed header keeps its code, and a JOB_OK
                                header ends JOB_OK, JOB_ABORTED or JOB_MEM_ERROR
-a_status_abort         offer   a job held when ENC_ABORT pulses, other than a
-                               frame whose last beat was loaded before the
-                               pulse, does not end JOB_OK
+a_status_abort         offer   a job that fth_rm holds when ENC_ABORT pulses
+                               does not end JOB_OK, unless its frame had
+                               loaded its last beat or its status was offered
 a_rm_jobs_held         offer   headers taken less statuses offered equals the
                                jobs in the header queue, the shape stage, the
                                output queue, the drain and the status register
@@ -1835,7 +1835,13 @@ ends JOB_ABORTED (step 10), an abort in mid-frame (step 10), a failed header
 whose status leaves while a frame streams (step 14), and both queues of
 fth_rm full (step 28). Covers of fth_enc are not written.
 
-SIZE_MEASURED
+``make formal`` runs the three tasks of ``dv/formal/enc.sby`` and then
+builds and runs ``tb_enc_job`` (target ``formal-enc``) before the other
+projects, each task with a limit of 300 seconds. It fails unless every task
+reports PASS and the testbench passes. On a machine shared with other jobs
+(load average about 20 on 8 cores), ``make formal-enc JOBS=2`` took 204
+seconds: 64 for the header task, 23 each for the offer and cover tasks,
+about 80 for the Verilator build and 8 for the run.
 
 Simulation
 ^^^^^^^^^^
@@ -1851,7 +1857,11 @@ are checked as assertions. At the end the testbench drains with every ready
 high and fails if a job is still held or if a job code or a cut frame was
 not seen.
 
-SIM_MEASURED
+At seed 1 (``make formal-enc``) 8,991 jobs are accepted and 8,966 statuses
+offered. The 25 others were held when one of the 5 resets came. The
+statuses are 7,504 JOB_OK, 302 JOB_AXI_ERROR, 385 JOB_ILLEGAL, 199
+JOB_MEM_ERROR and 576 JOB_ABORTED, from 131 abort pulses. 94 frames are cut
+with the abort flag among 64,866 coded-bit beats.
 
 Planted faults
 ^^^^^^^^^^^^^^
@@ -1862,7 +1872,58 @@ task that should catch it as a bounded check from reset (sby ``bmc`` mode).
 A bounded check stops at its first failing step, so the last column lists
 the properties that fail there.
 
-FAULT_TABLE
+===  ============  ====================================  ======  ==================  ====================
+id   file          fault                                 task    failed in sby       failed in simulation
+===  ============  ====================================  ======  ==================  ====================
+E1   fth_enc       the head moves only on JOB_OK          header  a_header_in_order,  not run
+                   headers, so a failed job's header             a_header_tagged
+                   is sent again                                 (step 6)
+E2   fth_enc       legality ignores the upper bound       header  none within 14      a_header_code,
+                   of E                                          steps               a_header_legal and
+                                                                                     a_ok_frame_legal of
+                                                                                     fth_rm
+E3   fth_enc       a job taken in the ENC_ABORT pulse     header  none within 14      a_header_code
+                   cycle is not marked aborted                   steps
+E4   fth_enc       a payload beat with ``mem_err``        header  none within 14      a_header_code
+                   clears the job's memory error                 steps
+E5   fth_enc       JOB_ILLEGAL takes priority over        header  a_header_code       not run
+                   JOB_AXI_ERROR                                 (step 5)
+E6   fth_enc       a job is taken with the table full     header  a_jobs_held         not run
+                                                                 (step 7)
+R1   fth_rm_drain  a frame whose last beat leaves with    offer   a_rm_jobs_held      not run
+                   no words left returns to idle                 (step 11)
+                   without its status
+R2   fth_rm_drain  a failed header's status carries       offer   a_status_code       not run
+                   JOB_ABORTED                                   (step 10)
+R3   fth_rm_fifo   a record pushed in the ENC_ABORT       offer   a_status_abort      not run
+                   pulse cycle is not marked                     (step 12)
+R4   fth_rm_drain  a status is loaded over one that is    offer   a_rm_jobs_held      not run
+                   still offered                                 (step 15)
+R5   fth_rm_drain  a cut frame keeps JOB_OK               offer   a_status_abort      not run
+                                                                 (step 13)
+R6   fth_rm        the shape stage misses an ENC_ABORT    offer   none within 16      not run
+                   in the cycle its job leaves                   steps
+R7   fth_rm_drain  a failed header's record is not        offer   a_rm_jobs_held      not run
+                   popped from the output queue                  (step 9)
+===  ============  ====================================  ======  ==================  ====================
+
+Each check was set to 16 steps (26 for E4) with a limit of 400 seconds on
+a loaded machine. The checks of E2, E3 and E4 reached step 14 within the
+limit and found nothing. Payload beats
+are held off for the 18 cycles of the payload RAM scrub after reset, so no
+legal job with a payload reaches its header within 14 steps, and E2, E3 and
+E4 need such a job. We ran the SVA testbench for those three faults, each
+with the tracking assertions removed and no limit on the number of errors.
+With ``a_enc_tracked`` kept, the bounded check stops at step 3 on E2 and E3,
+whose table entries differ from the checker's records as soon as such a job
+is taken.
+
+R6 survives, and we keep it as a survivor by reasoning. The job that leaves
+the shape stage in the pulse cycle is pushed into the output queue in the
+same cycle, and the queue marks a record pushed in a pulse cycle, so the
+drain drops its frame and reports JOB_ABORTED anyway. The fault only lets a
+walk start for that job and run to its end, which costs time and changes no
+status. No property of this proof can tell the two apart.
 
 Limits
 ^^^^^^
