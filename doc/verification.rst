@@ -1701,9 +1701,10 @@ path.
 
 The proof is split at the header port. One induction over both units, with
 a record of every held job in the checker, did not finish within 300
-seconds, and neither did the fth_rm half with a record of every job, so
-that half follows one watched job instead. Each half is proved with the
-other unit's outputs free, under the rules that the header half proves.
+seconds, and the fth_rm half with such records did not finish within 240
+seconds, so that half follows one watched job instead. Each half is proved
+with the other unit's outputs free. The headers seen by the fth_rm half
+follow rules that the header half proves.
 
 Harness
 ^^^^^^^
@@ -1828,8 +1829,8 @@ mask answer may come at any time and with any length.
 Depth and run time
 ^^^^^^^^^^^^^^^^^^
 
-Both tasks are full proofs by k-induction (sby ``prove`` mode) with depth 4,
-and both also close at depth 2. The cover task reaches five cases within 30
+The header and offer tasks are full proofs by k-induction (sby ``prove``
+mode) with depth 4, and both also close at depth 2. The cover task reaches five cases within 30
 steps: a frame dropped before its first beat (step 9), a JOB_OK header that
 ends JOB_ABORTED (step 10), an abort in mid-frame (step 10), a failed header
 whose status leaves while a frame streams (step 14), and both queues of
@@ -1869,41 +1870,41 @@ Planted faults
 We applied each fault below to a copy of the RTL, with ``a_enc_tracked``
 and ``a_rm_tracked`` removed from the copy of the checkers, and ran the
 task that should catch it as a bounded check from reset (sby ``bmc`` mode).
-A bounded check stops at its first failing step, so the last column lists
+A bounded check stops at its first failing step, so the sby column lists
 the properties that fail there.
 
 ===  ============  ====================================  ======  ==================  ====================
 id   file          fault                                 task    failed in sby       failed in simulation
 ===  ============  ====================================  ======  ==================  ====================
-E1   fth_enc       the head moves only on JOB_OK          header  a_header_in_order,  not run
+E1   fth_enc       the head moves only on JOB_OK         header  a_header_in_order,  not run
                    headers, so a failed job's header             a_header_tagged
                    is sent again                                 (step 6)
-E2   fth_enc       legality ignores the upper bound       header  none within 14      a_header_code,
+E2   fth_enc       legality ignores the upper bound      header  none within 14      a_header_code,
                    of E                                          steps               a_header_legal and
                                                                                      a_ok_frame_legal of
                                                                                      fth_rm
-E3   fth_enc       a job taken in the ENC_ABORT pulse     header  none within 14      a_header_code
+E3   fth_enc       a job taken in the ENC_ABORT pulse    header  none within 14      a_header_code
                    cycle is not marked aborted                   steps
-E4   fth_enc       a payload beat with ``mem_err``        header  none within 14      a_header_code
+E4   fth_enc       a payload beat with ``mem_err``       header  none within 14      a_header_code
                    clears the job's memory error                 steps
-E5   fth_enc       JOB_ILLEGAL takes priority over        header  a_header_code       not run
+E5   fth_enc       JOB_ILLEGAL takes priority over       header  a_header_code       not run
                    JOB_AXI_ERROR                                 (step 5)
-E6   fth_enc       a job is taken with the table full     header  a_jobs_held         not run
+E6   fth_enc       a job is taken with the table full    header  a_jobs_held         not run
                                                                  (step 7)
-R1   fth_rm_drain  a frame whose last beat leaves with    offer   a_rm_jobs_held      not run
+R1   fth_rm_drain  a frame whose last beat leaves with   offer   a_rm_jobs_held      not run
                    no words left returns to idle                 (step 11)
                    without its status
-R2   fth_rm_drain  a failed header's status carries       offer   a_status_code       not run
+R2   fth_rm_drain  a failed header's status carries      offer   a_status_code       not run
                    JOB_ABORTED                                   (step 10)
-R3   fth_rm_fifo   a record pushed in the ENC_ABORT       offer   a_status_abort      not run
+R3   fth_rm_fifo   a record pushed in the ENC_ABORT      offer   a_status_abort      not run
                    pulse cycle is not marked                     (step 12)
-R4   fth_rm_drain  a status is loaded over one that is    offer   a_rm_jobs_held      not run
+R4   fth_rm_drain  a status is loaded over one that is   offer   a_rm_jobs_held      not run
                    still offered                                 (step 15)
-R5   fth_rm_drain  a cut frame keeps JOB_OK               offer   a_status_abort      not run
+R5   fth_rm_drain  a cut frame keeps JOB_OK              offer   a_status_abort      not run
                                                                  (step 13)
-R6   fth_rm        the shape stage misses an ENC_ABORT    offer   none within 16      not run
+R6   fth_rm        the shape stage misses an ENC_ABORT   offer   none within 16      not run
                    in the cycle its job leaves                   steps
-R7   fth_rm_drain  a failed header's record is not        offer   a_rm_jobs_held      not run
+R7   fth_rm_drain  a failed header's record is not       offer   a_rm_jobs_held      not run
                    popped from the output queue                  (step 9)
 ===  ============  ====================================  ======  ==================  ====================
 
