@@ -1842,7 +1842,8 @@ projects, each task with a limit of 300 seconds. It fails unless every task
 reports PASS and the testbench passes. On a machine shared with other jobs
 (load average about 20 on 8 cores), ``make formal-enc JOBS=2`` took 204
 seconds: 64 for the header task, 23 each for the offer and cover tasks,
-about 80 for the Verilator build and 8 for the run.
+about 80 for the Verilator build and 8 for the run. The whole
+``make formal JOBS=2`` took 312 seconds under the same load.
 
 Simulation
 ^^^^^^^^^^
