@@ -213,3 +213,44 @@ mutants-ci:
 .PHONY: synth
 synth:
 	bash syn/synth.sh $(BUILD)/synth $(DESIGN)
+
+# FORMAL: SEARCH SIDE
+# Job accounting of fth_srch at the search proof size of fth_pkg
+# (FTH_SRCH_PROOF_SIZE). The sby tasks run first, then the same checker runs
+# as SVA in tb_srch_job. The index selects in fth_srch are wider than the
+# reduced hypothesis and candidate arrays, so WIDTHTRUNC is waived for this
+# build alone.
+FORMAL_SRCH_TASKS := status record engine cover
+FORMAL_SRCH_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv rtl/pkg/fth_if_pkg.sv \
+	rtl/llr/fth_llr_pkg.sv rtl/srch/fth_srch_pkg.sv rtl/top/fth_dma_fifo.sv \
+	rtl/srch/fth_srch_accept.sv rtl/srch/fth_srch_prog.sv rtl/srch/fth_srch_slot.sv \
+	rtl/srch/fth_srch_disp.sv rtl/srch/fth_srch_dil.sv rtl/srch/fth_srch_rank.sv \
+	rtl/srch/fth_srch_rec.sv rtl/srch/fth_srch_sum.sv rtl/srch/fth_srch.sv \
+	dv/formal/fth_srch_job_check.sv dv/formal/fth_srch_job_env.sv dv/formal/tb_srch_job.sv
+
+.PHONY: formal-srch
+formal: formal-srch
+
+formal-srch:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for t in $(FORMAL_SRCH_TASKS); do \
+	  dir=$(BUILD)/formal/srch_$$t; rm -rf $$dir; \
+	  timeout 300 sby -f -d $$dir dv/formal/srch.sby $$t > $$dir.log 2>&1; \
+	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	  if [ "$$status" = PASS ]; then echo "formal: srch_$$t: PASS"; \
+	  else echo "formal: srch_$$t: FAILED ($${status:-no status})"; \
+	    grep -E "summary|ERROR" $$dir/logfile.txt 2>/dev/null | tail -n 20; fail=1; fi; \
+	done; \
+	if ! $(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_srch_job \
+	  --timescale 1ns/1ps -Wno-WIDTHTRUNC +define+FTH_SRCH_PROOF_SIZE -CFLAGS -O1 \
+	  --Mdir $(BUILD)/formal/sva_tb_srch_job -o tb_srch_job $(FORMAL_SRCH_SVA) \
+	  > $(BUILD)/formal/tb_srch_job_build.log 2>&1; then \
+	  echo "formal: tb_srch_job: SVA build FAILED"; tail -n 30 $(BUILD)/formal/tb_srch_job_build.log; exit 1; fi; \
+	$(BUILD)/formal/sva_tb_srch_job/tb_srch_job +seed=1 > $(BUILD)/formal/tb_srch_job.log 2>&1; rc=$$?; \
+	grep "^tb_srch_job:" $(BUILD)/formal/tb_srch_job.log; \
+	if [ $$rc -eq 0 ] && grep -qx PASS $(BUILD)/formal/tb_srch_job.log && \
+	  ! grep -q "%Error" $(BUILD)/formal/tb_srch_job.log; \
+	then echo "formal: tb_srch_job: SVA run passed"; \
+	else echo "formal: tb_srch_job: SVA run FAILED"; grep -m 10 "%Error" $(BUILD)/formal/tb_srch_job.log; \
+	  tail -n 5 $(BUILD)/formal/tb_srch_job.log; fail=1; fi; \
+	[ $$fail -eq 0 ]

@@ -51,9 +51,17 @@ package fth_pkg;
   localparam int unsigned AL_W = 3;
 
   // SEARCH LIMITS
+`ifdef FTH_SRCH_PROOF_SIZE
+  // The search-side proofs take batches of one table beat (8 candidates) and
+  // at most 2 hypotheses. Index widths stay as shipped, so records, summaries
+  // and log entries keep their formats.
+  localparam int unsigned MAX_CANDS = 8;
+  localparam int unsigned MAX_HYPS = 2;
+`else
   localparam int unsigned MAX_CANDS = 64;
-  localparam int unsigned CAND_W = 6;
   localparam int unsigned MAX_HYPS = 64;
+`endif
+  localparam int unsigned CAND_W = 6;
   localparam int unsigned HYP_W = 6;
   localparam int unsigned HYP_CNT_W = 7;
   localparam int unsigned MAX_SIZES = 4;

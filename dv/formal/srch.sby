@@ -1,0 +1,61 @@
+[tasks]
+intake
+record
+complete
+engine
+cover
+
+[options]
+~cover: mode bmc
+~cover: depth 30
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc yices
+
+[script]
+intake: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+record: read_slang -D FTH_SRCH_RECORD -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+complete: read_slang -D FTH_SRCH_COMPLETE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+engine: read_slang -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+cover: read_slang -D FTH_SRCH_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+prep -top fth_srch_job_env
+
+[files]
+rtl/pkg/fth_pkg.sv
+rtl/pkg/fth_tables_pkg.sv
+rtl/pkg/fth_if_pkg.sv
+rtl/llr/fth_llr_pkg.sv
+rtl/srch/fth_srch_pkg.sv
+rtl/top/fth_dma_fifo.sv
+rtl/srch/fth_srch_accept.sv
+rtl/srch/fth_srch_prog.sv
+rtl/srch/fth_srch_slot.sv
+rtl/srch/fth_srch_disp.sv
+rtl/srch/fth_srch_dil.sv
+rtl/srch/fth_srch_rank.sv
+rtl/srch/fth_srch_rec.sv
+rtl/srch/fth_srch_sum.sv
+rtl/srch/fth_srch.sv
+dv/formal/fth_srch_job_check.sv
+dv/formal/fth_srch_job_env.sv
+
+[file files.f]
+fth_pkg.sv
+fth_tables_pkg.sv
+fth_if_pkg.sv
+fth_llr_pkg.sv
+fth_srch_pkg.sv
+fth_dma_fifo.sv
+fth_srch_accept.sv
+fth_srch_prog.sv
+fth_srch_slot.sv
+fth_srch_disp.sv
+fth_srch_dil.sv
+fth_srch_rank.sv
+fth_srch_rec.sv
+fth_srch_sum.sv
+fth_srch.sv
+fth_srch_job_check.sv
+fth_srch_job_env.sv
