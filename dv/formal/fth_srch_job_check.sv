@@ -4,7 +4,7 @@ module fth_srch_job_check
   import fth_llr_pkg::*;
   import fth_srch_pkg::*;
 #(
-    parameter int unsigned TAG_W = 3  // batches told apart by the low sequence bits
+    parameter int unsigned TAG_W = 3  // entries for open batches
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -47,6 +47,7 @@ module fth_srch_job_check
 
   // BATCHES BY TAG
   logic [TAGS-1:0]                    open_r;      // header taken, no status yet
+  logic [TAGS-1:0][ BATCH_SEQ_W-1:0]  seq_r;
   logic [TAGS-1:0]                    axi_r;       // descriptor or table read failed
   logic [TAGS-1:0]                    mem_r;       // table beat with a memory error
   logic [TAGS-1:0]                    accepted_r;  // took a slot
@@ -77,13 +78,30 @@ module fth_srch_job_check
   logic              disp_take;
   logic [HYPS_W-1:0] beat_hyps;
 
-  assign job_tag      = i_sjob.seq[TAG_W-1:0];
-  assign accept_tag   = i_accept_seq[TAG_W-1:0];
-  assign bind_tag     = i_batch.seq[TAG_W-1:0];
-  assign req_tag      = i_req.job.seq[TAG_W-1:0];
-  assign done_tag     = i_done_job.seq[TAG_W-1:0];
+  // An open batch is found by its sequence number, and a new header takes
+  // the lowest free entry.
+  function automatic logic [TAG_W-1:0] find(input logic [BATCH_SEQ_W-1:0] seq);
+    logic [TAG_W-1:0] tag;
+    tag = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (open_r[t] && seq_r[t] == seq) tag = TAG_W'(t);
+    end
+    return tag;
+  endfunction
+
+  always_comb begin
+    job_tag = '0;
+    for (int t = TAGS - 1; t >= 0; t--) begin
+      if (!open_r[t]) job_tag = TAG_W'(t);
+    end
+  end
+
+  assign accept_tag   = find(i_accept_seq);
+  assign bind_tag     = find(i_batch.seq);
+  assign req_tag      = find(i_req.job.seq);
+  assign done_tag     = find(i_done_job.seq);
   assign disp_tag     = slot_tag_r[i_disp.slot];
-  assign stat_tag     = i_stat.seq_tag[TAG_W-1:0];
+  assign stat_tag     = find(i_stat.seq_tag);
   assign req_hyp      = i_req.addr[10:5];
   assign record_take  = i_req_take & ~i_req.addr[11];
   assign summary_take = i_req_take & i_req.addr[11];
@@ -141,6 +159,7 @@ module fth_srch_job_check
 
   always_ff @(posedge i_clk) begin
     if (i_sjob_take) begin
+      seq_r[job_tag]      <= i_sjob.seq;
       axi_r[job_tag]      <= i_sjob.axi_err;
       mem_r[job_tag]      <= 1'b0;
       accepted_r[job_tag] <= 1'b0;
@@ -202,24 +221,25 @@ module fth_srch_job_check
   logic done_owed;
 
   assign tag_free = !i_sjob_take || !open_r[job_tag];
+  // Each lookup must name an open batch with that sequence number.
   assign accept_ok = !i_accept ||
-      (open_r[accept_tag] && !axi_r[accept_tag] && !mem_r[accept_tag] && !accepted_r[accept_tag] &&
+      (open_r[accept_tag] && seq_r[accept_tag] == i_accept_seq && !axi_r[accept_tag] && !mem_r[accept_tag] && !accepted_r[accept_tag] &&
        hyps_r[accept_tag] != '0 && hyps_r[accept_tag] <= HYPS_W'(MAX_HYPS));
   assign bind_ok = !(i_batch_take && i_batch.bound) ||
-      (open_r[bind_tag] && accepted_r[bind_tag] && !bound_r[bind_tag] &&
+      (open_r[bind_tag] && seq_r[bind_tag] == i_batch.seq && accepted_r[bind_tag] && !bound_r[bind_tag] &&
        slot_tag_r[i_batch.slot] == bind_tag && !i_bank_bound[i_batch.bank] &&
        i_batch.bank == BANK_W'(i_batch.slot));
 
   assign record_once = !record_take ||
-      (open_r[req_tag] && accepted_r[req_tag] && !summary_r[req_tag] &&
-       HYPS_W'(req_hyp) < hyps_r[req_tag] && !recorded_r[req_tag][req_hyp[HYP_SEL_W-1:0]] &&
+      (open_r[req_tag] && seq_r[req_tag] == i_req.job.seq && accepted_r[req_tag] &&
+       !summary_r[req_tag] && HYPS_W'(req_hyp) < hyps_r[req_tag] && !recorded_r[req_tag][req_hyp[HYP_SEL_W-1:0]] &&
        i_req.job.hyp == req_hyp);
   assign record_idle = !record_take || !in_engine(req_tag, req_hyp);
   assign record_form = !record_take || (i_req.len == WR_LEN_W'(RECORD_BEATS - 1) &&
       i_req.addr[4:0] == '0);
   assign summary_once = !summary_take ||
-      (open_r[req_tag] && accepted_r[req_tag] && !summary_r[req_tag] &&
-       recorded_r[req_tag] == all_hyps(hyps_r[req_tag]) && !batch_in_engine(req_tag));
+      (open_r[req_tag] && seq_r[req_tag] == i_req.job.seq && accepted_r[req_tag] &&
+       !summary_r[req_tag] && recorded_r[req_tag] == all_hyps(hyps_r[req_tag]) && !batch_in_engine(req_tag));
 
   assign disp_ok = !disp_take ||
       (open_r[disp_tag] && bound_r[disp_tag] && !summary_r[disp_tag] &&
@@ -237,7 +257,7 @@ module fth_srch_job_check
   end
 
   assign stat_open = !i_stat_take ||
-      (open_r[stat_tag] && i_stat.ring_idx == i_stat.seq_tag[RING_IDX_W-1:0] &&
+      (open_r[stat_tag] && seq_r[stat_tag] == i_stat.seq_tag && i_stat.ring_idx == i_stat.seq_tag[RING_IDX_W-1:0] &&
        i_stat.job_type == JOB_SEARCH);
   // A batch that failed before a slot makes no write, and its code names the
   // failure, a failed read first.
@@ -251,7 +271,8 @@ module fth_srch_job_check
   assign stat_written = !i_stat_take || writes_r[stat_tag] == '0;
   assign stat_idle = !i_stat_take || !batch_in_engine(stat_tag);
   assign write_order = (!i_req_take || beats_left_r == '0) && (!i_data_take || beats_left_r != '0);
-  assign done_owed = !i_done_valid || writes_r[done_tag] != '0;
+  assign done_owed = !i_done_valid ||
+      (open_r[done_tag] && seq_r[done_tag] == i_done_job.seq && writes_r[done_tag] != '0);
 
 `ifdef FORMAL
   // ONE-EXPRESSION FORM
@@ -330,7 +351,7 @@ module fth_srch_job_check
   else $error("fth_srch_job_check: write request and data beats out of step");
 
   a_done_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> writes_r[done_tag] != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_valid |-> done_owed);
 
   a_status_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_take |-> stat_open)

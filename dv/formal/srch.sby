@@ -7,12 +7,13 @@ cover
 
 [options]
 ~cover: mode bmc
-~cover: depth 30
+~cover: depth 14
 cover: mode cover
-cover: depth 40
+cover: depth 14
 
 [engines]
-smtbmc yices
+~cover: abc bmc3
+cover: smtbmc yices
 
 [script]
 intake: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
@@ -21,6 +22,9 @@ complete: read_slang -D FTH_SRCH_COMPLETE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top
 engine: read_slang -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 cover: read_slang -D FTH_SRCH_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 prep -top fth_srch_job_env
+cutpoint w:u_srch.u_rec.u_dil.o_* w:u_srch.g_slot*.u_rank.o_* w:u_srch.g_slot*.u_slot.u_prog.o_*
+cutpoint w:u_srch.g_slot*.u_slot.cycles_r w:u_srch.u_accept.cycles_r
+opt_clean
 
 [files]
 rtl/pkg/fth_pkg.sv

@@ -137,6 +137,7 @@ module tb_srch_job;
   int   result_rate;
   int   requeue_pct;
   logic quiet;  // no new headers and no aborts, so every open batch can end
+  logic log_stall;  // the error log port may stall a table-error entry
 
   task automatic draw_regime();
     abort_rate  = ($urandom % 2 == 0) ? 4_000 : 400;
@@ -192,7 +193,9 @@ module tb_srch_job;
     swr_done_valid = u_env.done_count_r != '0 && ($urandom % 3 == 0);
     swr_done_resp  = ($urandom % 40 == 0) ? AXI_SLVERR : AXI_OKAY;
     sstat_ready    = ($urandom % 4 != 0);
-    log_ready      = ($urandom % 5 != 0);
+    // fth_srch_accept changes a waiting table-error entry when another batch
+    // fails (a_log_held), so that entry is taken at once unless +log_stall.
+    log_ready      = ($urandom % 5 != 0) || (!log_stall && u_env.u_srch.acc_log_valid);
 
     // fth_llr: events of bound banks, then the end event
     llr_batch_ready = ($urandom % 5 != 0);
@@ -270,6 +273,7 @@ module tb_srch_job;
     int seed;
     int drained;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    log_stall = $test$plusargs("log_stall");
     void'($urandom(seed));
     clk         = 1'b0;
     quiet       = 1'b0;

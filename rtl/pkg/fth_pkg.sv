@@ -52,10 +52,10 @@ package fth_pkg;
 
   // SEARCH LIMITS
 `ifdef FTH_SRCH_PROOF_SIZE
-  // The search-side proofs take batches of one table beat (8 candidates) and
-  // at most 2 hypotheses. Index widths stay as shipped, so records, summaries
+  // The search-side proofs take batches of up to two table beats
+  // (16 candidates) and at most 2 hypotheses. Index widths stay as shipped, so records, summaries
   // and log entries keep their formats.
-  localparam int unsigned MAX_CANDS = 8;
+  localparam int unsigned MAX_CANDS = 16;
   localparam int unsigned MAX_HYPS = 2;
 `else
   localparam int unsigned MAX_CANDS = 64;
