@@ -228,8 +228,20 @@ FORMAL_SRCH_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv rtl/pkg/fth_if_p
 	rtl/srch/fth_srch_rec.sv rtl/srch/fth_srch_sum.sv rtl/srch/fth_srch.sv \
 	dv/formal/fth_srch_job_check.sv dv/formal/fth_srch_job_env.sv dv/formal/tb_srch_job.sv
 
-.PHONY: formal-srch
+.PHONY: formal-srch test-srch_job_log
 formal: formal-srch
+
+# The same testbench with the error log port stalled at random. It fails on
+# a_log_held of fth_srch (README, known issues).
+KNOWN_FAIL += srch_job_log
+
+test-srch_job_log:
+	@mkdir -p $(BUILD)/formal
+	$(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_srch_job \
+	  --timescale 1ns/1ps -Wno-WIDTHTRUNC +define+FTH_SRCH_PROOF_SIZE -CFLAGS -O1 \
+	  --Mdir $(BUILD)/formal/sva_tb_srch_job_log -o tb_srch_job $(FORMAL_SRCH_SVA)
+	$(BUILD)/formal/sva_tb_srch_job_log/tb_srch_job +seed=1 +log_stall | tee $(BUILD)/formal/tb_srch_job_log.log
+	grep -qx PASS $(BUILD)/formal/tb_srch_job_log.log && ! grep -q "%Error" $(BUILD)/formal/tb_srch_job_log.log
 
 formal-srch:
 	@mkdir -p $(BUILD)/formal

@@ -1677,11 +1677,11 @@ Limits
   search unit can stand ahead of a status in ``fth_dma_wr``, so the post
   bound at the top level adds their transfer time. The ordering of record
   writes before their batch's status is not part of this proof.
-- The proof starts at the status request ports. That every accepted batch or
-  encode job offers exactly one status is not proved. It is checked in
-  simulation by ``a_status_per_job`` in ``fth_srch``,
-  ``a_search_status_per_job`` and ``a_encode_status_per_job`` in ``fth_dma``
-  and the scoreboards of the top-level tests.
+- The proof starts at the status request ports. That every accepted encode
+  job offers exactly one status is not proved. It is checked in simulation
+  by ``a_encode_status_per_job`` in ``fth_dma`` and the scoreboards of the
+  top-level tests. For search batches, see the search job-accounting check
+  below, which is bounded.
 - The log RAM contents and the APB read of the head entry are not covered.
   A pushed entry is checked at the write port of the RAM.
 

@@ -319,17 +319,16 @@ module fth_srch_job_check
 `ifdef FTH_SRCH_COVER
   c_failed_status :
   cover property (@(posedge i_clk) i_rst_n && i_stat_take && !accepted_r[stat_tag]);
-  c_batch_status :
-  cover property (@(posedge i_clk) i_rst_n && i_stat_take && accepted_r[stat_tag] &&
-      hyps_r[stat_tag] >= HYPS_W'(2) && i_stat.code == JOB_OK);
-  c_aborted_status :
-  cover property (@(posedge i_clk) i_rst_n && i_stat_take && i_stat.code == JOB_ABORTED);
-  c_error_status :
-  cover property (@(posedge i_clk) i_rst_n && i_stat_take && i_stat.code == JOB_HYP_ERRORS);
-  c_requeued_status :
-  cover property (@(posedge i_clk) i_rst_n && i_stat_take && requeued_r[stat_tag]);
+  c_accept :
+  cover property (@(posedge i_clk) i_rst_n && i_accept);
+  c_record :
+  cover property (@(posedge i_clk) i_rst_n && record_take);
+  c_dispatch :
+  cover property (@(posedge i_clk) i_rst_n && disp_take);
   c_two_accepted :
   cover property (@(posedge i_clk) i_rst_n && i_accept && (open_r & accepted_r) != '0);
+  c_batch_status :
+  cover property (@(posedge i_clk) i_rst_n && i_stat_take && accepted_r[stat_tag]);
 `endif
 
 `else

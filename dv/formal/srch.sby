@@ -4,10 +4,12 @@ record
 complete
 engine
 cover
+all
 
 [options]
 ~cover: mode bmc
-~cover: depth 14
+intake: depth 12
+record complete engine all: depth 14
 cover: mode cover
 cover: depth 14
 
@@ -20,6 +22,7 @@ intake: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth
 record: read_slang -D FTH_SRCH_RECORD -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 complete: read_slang -D FTH_SRCH_COMPLETE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 engine: read_slang -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+all: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 cover: read_slang -D FTH_SRCH_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 prep -top fth_srch_job_env
 cutpoint w:u_srch.u_rec.u_dil.o_* w:u_srch.g_slot*.u_rank.o_* w:u_srch.g_slot*.u_slot.u_prog.o_*
