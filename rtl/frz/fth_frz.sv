@@ -3,6 +3,7 @@ module fth_frz
   import fth_pkg::*;
   import fth_if_pkg::*;
 #(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES,
     parameter string PROG_MACRO = "fakeram7_2048x39",
     parameter int unsigned SLOT_WORDS = 128,
     parameter int unsigned FIFO_DEPTH = 4,
@@ -493,6 +494,7 @@ module fth_frz
   );
 
   fth_frz_store #(
+      .NUM_ENGINES(NUM_ENGINES),
       .MACRO     (PROG_MACRO),
       .SLOT_WORDS(SLOT_WORDS),
       .FIFO_DEPTH(FIFO_DEPTH)

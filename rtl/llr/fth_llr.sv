@@ -4,6 +4,7 @@ module fth_llr
   import fth_if_pkg::*;
   import fth_llr_pkg::*;
 #(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES,
     parameter string BANK_MACRO = "fakeram7_2048x39",
     parameter string STAGE_MACRO = "fakeregfile_32x46",
     parameter int unsigned LOAD_GATHER = 3
@@ -178,6 +179,7 @@ module fth_llr
 
   // LOADS
   fth_llr_load #(
+      .NUM_ENGINES(NUM_ENGINES),
       .GATHER(LOAD_GATHER)
   ) u_load (
       .i_clk      (i_clk),

@@ -3,6 +3,7 @@ module fth_llr_load
   import fth_pkg::*;
   import fth_llr_pkg::*;
 #(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES,
     parameter int unsigned GATHER = 3
 ) (
     input logic i_clk,
@@ -27,7 +28,7 @@ module fth_llr_load
 );
 
   localparam int unsigned SLOTS = NUM_ENGINES;
-  localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
+  localparam int unsigned SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
   localparam int unsigned GATHER_W = $clog2(GATHER + 1);
 
   typedef enum logic [1:0] {
@@ -126,7 +127,9 @@ module fth_llr_load
     always_comb begin
       leader[b] = rr_r[b];
       for (int k = SLOTS - 1; k >= 0; k--) begin
-        if (asking[rr_r[b]+SLOT_IDX_W'(k)]) leader[b] = rr_r[b] + SLOT_IDX_W'(k);
+        if (asking[slot_after(rr_r[b], (SLOT_IDX_W + 1)'(k))]) begin
+          leader[b] = slot_after(rr_r[b], (SLOT_IDX_W + 1)'(k));
+        end
       end
     end
 
@@ -135,7 +138,7 @@ module fth_llr_load
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) rr_r[b] <= '0;
-      else if (o_rd_valid[b] && i_rd_grant[b]) rr_r[b] <= leader[b] + SLOT_IDX_W'(1);
+      else if (o_rd_valid[b] && i_rd_grant[b]) rr_r[b] <= slot_after(leader[b], (SLOT_IDX_W + 1)'(1));
     end
 
     // Rotate the word so that the chunk's lanes land at their place in the beat
@@ -258,6 +261,15 @@ module fth_llr_load
     end
   end
 
+  // Slot index k places after a slot, wrapping at SLOTS
+  function automatic logic [SLOT_IDX_W-1:0] slot_after(input logic [SLOT_IDX_W-1:0] slot,
+                                                       input logic [SLOT_IDX_W:0] k);
+    logic [SLOT_IDX_W:0] index;
+    index = {1'b0, slot} + k;
+    if (32'(index) >= SLOTS) index = index - (SLOT_IDX_W + 1)'(SLOTS);
+    return index[SLOT_IDX_W-1:0];
+  endfunction
+
   function automatic logic chunk_err(input int j);
     return (q2_r[j].kind == CHUNK_READ) && b2_err_r[q2_r[j].bank];
   endfunction
@@ -286,9 +298,11 @@ module fth_llr_load
   end
 
   // The load needs no K, because the request's mode already follows from it.
-  logic unused_k;
+  logic [SLOTS-1:0] unused_k;
 
-  assign unused_k = ^{i_req[0].k, i_req[1].k, i_req[2].k, i_req[3].k};
+  for (genvar j = 0; j < SLOTS; j++) begin : g_unused_k
+    assign unused_k[j] = ^i_req[j].k;
+  end
 
   assign o_valid = out_valid_r;
   assign o_data = out_data_r;

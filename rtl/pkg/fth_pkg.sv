@@ -21,7 +21,7 @@ package fth_pkg;
   localparam int unsigned LIST_SIZE = 8;
   localparam int unsigned PATH_W = 3;
 `endif
-  localparam int unsigned NUM_ENGINES = 4;
+  localparam int unsigned MAX_ENGINES = 4;  // engines of the register map
   localparam int unsigned ENGINE_W = 2;
   localparam int unsigned NUM_FRAMES = 2;
   localparam int unsigned FRAME_W = 1;

@@ -2,6 +2,7 @@
 module fth_ras
   import fth_pkg::*;
 #(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES,
     parameter int unsigned SCRUB_CYCLES = 2048  // deepest RAM wrapper, in words
 ) (
     input logic i_clk,

@@ -5,6 +5,7 @@ module fth_srch
   import fth_llr_pkg::*;
   import fth_srch_pkg::*;
 #(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES,
     parameter int unsigned CMP_HOLDOFF = 64  // cycles before a refused compile is retried
 ) (
     input logic i_clk,
@@ -402,7 +403,9 @@ module fth_srch
   end
 
   // DISPATCH
-  fth_srch_disp u_disp (
+  fth_srch_disp #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_disp (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_ready      (ready),
@@ -427,7 +430,9 @@ module fth_srch
   );
 
   // RECORDS
-  fth_srch_rec u_rec (
+  fth_srch_rec #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_rec (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_res_valid    (i_res_valid),
@@ -742,9 +747,13 @@ module fth_srch
       o_flush_valid && (|o_disp_valid) |-> o_disp.slot != o_flush_slot)
   else $error("fth_srch: dispatch of slot %0d in the cycle of its flush", o_flush_slot);
 
+  logic [MAX_ENGINES-1:0] disp_valid_all;
+
+  assign disp_valid_all = MAX_ENGINES'(o_disp_valid);
+
   a_take_engine :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      disp_take |-> o_disp_valid[disp_take_engine]);
+      disp_take |-> disp_valid_all[disp_take_engine]);
 `endif
 
 endmodule

@@ -3,7 +3,9 @@ module fth_srch_disp
   import fth_pkg::*;
   import fth_llr_pkg::*;
   import fth_srch_pkg::*;
-(
+#(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES
+) (
     input logic i_clk,
     input logic i_rst_n,
 

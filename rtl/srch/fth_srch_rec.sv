@@ -3,7 +3,9 @@ module fth_srch_rec
   import fth_pkg::*;
   import fth_if_pkg::*;
   import fth_srch_pkg::*;
-(
+#(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -60,6 +62,8 @@ module fth_srch_rec
     REC_WRITE
   } state_e;
 
+  localparam int unsigned PICK_W = (NUM_ENGINES > 1) ? $clog2(NUM_ENGINES) : 1;
+
   state_e                          state_r;
   logic          [   ENGINE_W-1:0] rr_r;
   logic          [     SLOT_W-1:0] slot_r;
@@ -110,9 +114,10 @@ module fth_srch_rec
     res_any  = |i_res_valid;
     res_pick = rr_r;
     for (int step = NUM_ENGINES; step >= 1; step--) begin
-      logic [ENGINE_W-1:0] e;
-      e = rr_r + ENGINE_W'(step);
-      if (i_res_valid[e]) res_pick = e;
+      logic [ENGINE_W:0] e;
+      e = {1'b0, rr_r} + (ENGINE_W + 1)'(step);
+      if (32'(e) >= NUM_ENGINES) e = e - (ENGINE_W + 1)'(NUM_ENGINES);
+      if (i_res_valid[e[PICK_W-1:0]]) res_pick = e[ENGINE_W-1:0];
     end
     drop_any  = |i_drop_valid;
     drop_pick = i_drop_valid[i_older] ? i_older : ~i_older;

@@ -3,6 +3,7 @@ module fth_csr
   import fth_pkg::*;
   import fth_if_pkg::*;
 #(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES,
     parameter int unsigned LOG_PORTS = 4
 ) (
     input logic i_clk,
@@ -198,7 +199,7 @@ module fth_csr
         acc_type  = ACC_RW;
       end
       ADDR_ENGINE_STATE: begin
-        read_word = {20'd0, i_engine_quar, 4'd0, i_engine_busy};
+        read_word = {20'd0, MAX_ENGINES'(i_engine_quar), 4'd0, MAX_ENGINES'(i_engine_busy)};
         acc_type  = ACC_RO;
       end
       ADDR_RESTART_CFG: begin

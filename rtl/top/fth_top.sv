@@ -3,7 +3,9 @@ module fth_top
   import fth_pkg::*;
   import fth_if_pkg::*;
   import fth_llr_pkg::*;
-(
+#(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES  // 1 to MAX_ENGINES
+) (
     input  logic i_clk,
     input  logic i_rst_n,
     output logic o_irq,
@@ -78,6 +80,10 @@ module fth_top
   localparam int unsigned PORT_DMA = 0;
   localparam int unsigned PORT_LLR = 1;
   localparam int unsigned PORT_SRCH = 2;
+
+  if (NUM_ENGINES < 1 || NUM_ENGINES > MAX_ENGINES) begin : g_engines_check
+    $error("fth_top: NUM_ENGINES must be 1 to %0d", MAX_ENGINES);
+  end
 
   // REGISTER SIDE
   logic                                                 srch_en;
@@ -265,6 +271,7 @@ module fth_top
 
   // REGISTERS
   fth_csr #(
+      .NUM_ENGINES(NUM_ENGINES),
       .LOG_PORTS(LOG_PORTS)
   ) u_csr (
       .i_clk          (i_clk),
@@ -319,7 +326,9 @@ module fth_top
   end
 
   // ERROR COUNTERS
-  fth_top_cnt u_cnt (
+  fth_top_cnt #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_cnt (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_dma_ecc_corr  (dma_ecc_corr_inc),
@@ -344,7 +353,9 @@ module fth_top
   );
 
   // SCRUB, WATCHDOGS AND QUARANTINE
-  fth_ras u_ras (
+  fth_ras #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_ras (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .o_scrub_busy   (scrub_busy),
@@ -457,7 +468,9 @@ module fth_top
   );
 
   // LLR INGEST AND LOADS
-  fth_llr u_llr (
+  fth_llr #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_llr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_scrub_busy    (scrub_busy),
@@ -496,7 +509,9 @@ module fth_top
   );
 
   // NODE COMPILER AND PROGRAM STORE
-  fth_frz u_frz (
+  fth_frz #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_frz (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_cmp_valid        (cmp_valid),
@@ -572,7 +587,9 @@ module fth_top
   end
 
   // SEARCH UNIT
-  fth_srch u_srch (
+  fth_srch #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_srch (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_engine_en         (engine_en),

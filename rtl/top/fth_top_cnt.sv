@@ -2,7 +2,9 @@
 module fth_top_cnt
   import fth_pkg::*;
   import fth_if_pkg::*;
-(
+#(
+    parameter int unsigned NUM_ENGINES = MAX_ENGINES
+) (
     input logic i_clk,
     input logic i_rst_n,
 

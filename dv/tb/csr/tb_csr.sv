@@ -123,7 +123,7 @@ module tb_csr;
   logic                                           enc_en;
   logic                                           srch_abort;
   logic                                           enc_abort;
-  logic          [NUM_ENGINES-1:0]                engine_en;
+  logic          [MAX_ENGINES-1:0]                engine_en;
   logic          [            7:0]                restart_limit;
   logic          [            7:0]                good_clear;
   logic          [           15:0]                wdog_base;
@@ -133,8 +133,8 @@ module tb_csr;
   logic                                           srch_idle = 0;
   logic                                           enc_idle = 0;
   logic          [            1:0]                open_batches = 0;
-  logic          [NUM_ENGINES-1:0]                engine_busy = 0;
-  logic          [NUM_ENGINES-1:0]                engine_quar = 0;
+  logic          [MAX_ENGINES-1:0]                engine_busy = 0;
+  logic          [MAX_ENGINES-1:0]                engine_quar = 0;
   fth_ring_t                                      sdr;
   fth_ring_t                                      ssr;
   fth_ring_t                                      edr;
@@ -908,14 +908,14 @@ module tb_csr;
   logic [  CNT_INC_W-1:0]                   unit_llr_err = '0;
   logic                                     unit_frz_corr = 1'b0;
   logic                                     unit_frz_uncorr = 1'b0;
-  logic [NUM_ENGINES-1:0]                   unit_pe_corr = '0;
-  logic [NUM_ENGINES-1:0][PE_ERR_KINDS-1:0] unit_pe_uncorr = '0;
+  logic [MAX_ENGINES-1:0]                   unit_pe_corr = '0;
+  logic [MAX_ENGINES-1:0][PE_ERR_KINDS-1:0] unit_pe_uncorr = '0;
   logic                                     unit_enc_corr = 1'b0;
   logic                                     unit_enc_uncorr = 1'b0;
   logic                                     unit_rm_corr = 1'b0;
   logic                                     unit_rm_uncorr = 1'b0;
-  logic [NUM_ENGINES-1:0]                   unit_wdog = '0;
-  logic [NUM_ENGINES-1:0]                   unit_restart = '0;
+  logic [MAX_ENGINES-1:0]                   unit_wdog = '0;
+  logic [MAX_ENGINES-1:0]                   unit_restart = '0;
   logic [    NUM_CNT-1:0][   CNT_INC_W-1:0] unit_inc;
 
   fth_top_cnt u_top_cnt (
@@ -947,7 +947,7 @@ module tb_csr;
     int pe_kind[PE_ERR_KINDS];
     foreach (sums[c]) sums[c] = 0;
     foreach (pe_kind[k]) pe_kind[k] = 0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       for (int k = 0; k < PE_ERR_KINDS; k++) pe_kind[k] += int'(unit_pe_uncorr[e][k]);
       sums[CNT_ECC_CORR] += int'(unit_pe_corr[e]);
       sums[CNT_WDOG] += int'(unit_wdog[e]);
@@ -996,15 +996,15 @@ module tb_csr;
       unit_llr_err = full ? '1 : CNT_INC_W'($urandom);
       unit_frz_corr = full | 1'($urandom);
       unit_frz_uncorr = full | 1'($urandom);
-      unit_pe_corr = full ? '1 : NUM_ENGINES'($urandom);
+      unit_pe_corr = full ? '1 : MAX_ENGINES'($urandom);
       unit_pe_uncorr = full ?
-          '1 : ($urandom_range(0, 1) == 0 ? '0 : (NUM_ENGINES * PE_ERR_KINDS)'($urandom));
+          '1 : ($urandom_range(0, 1) == 0 ? '0 : (MAX_ENGINES * PE_ERR_KINDS)'($urandom));
       unit_enc_corr = full | 1'($urandom);
       unit_enc_uncorr = full | 1'($urandom);
       unit_rm_corr = full | 1'($urandom);
       unit_rm_uncorr = full | 1'($urandom);
-      unit_wdog = full ? '1 : NUM_ENGINES'($urandom);
-      unit_restart = full ? '1 : NUM_ENGINES'($urandom);
+      unit_wdog = full ? '1 : MAX_ENGINES'($urandom);
+      unit_restart = full ? '1 : MAX_ENGINES'($urandom);
       unit_sums(want);
       if (n == 300) begin
         cnt_rst_n = 1'b0;

@@ -3,7 +3,7 @@ module tb_frz;
   import fth_if_pkg::*;
   import tb_frz_pkg::*;
 
-  localparam int STREAMS = NUM_ENGINES * NUM_FRAMES;
+  localparam int STREAMS = MAX_ENGINES * NUM_FRAMES;
   localparam int SLOT_WORDS = 128;
   localparam int CODE_W = 137;  // 128 data and 9 SECDED check bits
   localparam int MACRO_W = 39;
@@ -23,16 +23,16 @@ module tb_frz;
   logic                                                release_valid;
   logic             [PROG_SLOT_W-1:0]                  release_slot;
   logic             [  HYP_CNT_W-1:0]                  release_count;
-  logic             [NUM_ENGINES-1:0]                  prog_req_valid;
-  logic             [NUM_ENGINES-1:0]                  prog_req_ready;
-  fth_prog_req_t    [NUM_ENGINES-1:0]                  prog_req;
-  logic             [NUM_ENGINES-1:0]                  prog_valid;
-  logic             [NUM_ENGINES-1:0][    FRAME_W-1:0] prog_frame;
-  logic             [NUM_ENGINES-1:0][PROG_WORD_W-1:0] prog_data;
-  logic             [NUM_ENGINES-1:0]                  prog_err;
-  logic             [NUM_ENGINES-1:0][ NUM_FRAMES-1:0] prog_ready;
-  logic             [NUM_ENGINES-1:0]                  cancel_valid;
-  logic             [NUM_ENGINES-1:0][    FRAME_W-1:0] cancel_frame;
+  logic             [MAX_ENGINES-1:0]                  prog_req_valid;
+  logic             [MAX_ENGINES-1:0]                  prog_req_ready;
+  fth_prog_req_t    [MAX_ENGINES-1:0]                  prog_req;
+  logic             [MAX_ENGINES-1:0]                  prog_valid;
+  logic             [MAX_ENGINES-1:0][    FRAME_W-1:0] prog_frame;
+  logic             [MAX_ENGINES-1:0][PROG_WORD_W-1:0] prog_data;
+  logic             [MAX_ENGINES-1:0]                  prog_err;
+  logic             [MAX_ENGINES-1:0][ NUM_FRAMES-1:0] prog_ready;
+  logic             [MAX_ENGINES-1:0]                  cancel_valid;
+  logic             [MAX_ENGINES-1:0][    FRAME_W-1:0] cancel_frame;
   logic                                                emask_req_valid;
   logic                                                emask_req_ready;
   fth_emask_req_t                                      emask_req;
@@ -127,7 +127,7 @@ module tb_frz;
   bit           agent_slow       [    STREAMS];  // ready one cycle in eight
   longint       agent_start      [    STREAMS];
   longint       agent_end        [    STREAMS];
-  int           req_frame        [NUM_ENGINES];  // frame whose request is on the port
+  int           req_frame        [MAX_ENGINES];  // frame whose request is on the port
   int           ready_pct = 70;
   int           cancels_done = 0;
   int           streams_done = 0;
@@ -140,7 +140,7 @@ module tb_frz;
       agent_err_word[f]  = -1;
       agent_slow[f]      = 1'b0;
     end
-    for (int e = 0; e < NUM_ENGINES; e++) req_frame[e] = -1;
+    for (int e = 0; e < MAX_ENGINES; e++) req_frame[e] = -1;
   endfunction
 
   function automatic void agent_finish(int f, bit cancelled);
@@ -185,7 +185,7 @@ module tb_frz;
       agents_clear();
     end else begin
       cancel_valid <= '0;
-      for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int e = 0; e < MAX_ENGINES; e++) begin
         // delivered word
         if (prog_valid[e]) begin
           int f;

@@ -32,13 +32,13 @@ interface tb_llr_if
   logic           [     BANK_W-1:0] end_bank;
 
   // Engine loads
-  logic           [NUM_ENGINES-1:0] load_req_valid;
-  logic           [NUM_ENGINES-1:0] load_req_ready;
-  fth_load_req_t  [NUM_ENGINES-1:0] load_req;
-  logic           [NUM_ENGINES-1:0] load_valid;
-  fth_llr_beat_t  [NUM_ENGINES-1:0] load_data;
-  logic           [NUM_ENGINES-1:0] load_last;
-  logic           [NUM_ENGINES-1:0] load_err;
+  logic           [MAX_ENGINES-1:0] load_req_valid;
+  logic           [MAX_ENGINES-1:0] load_req_ready;
+  fth_load_req_t  [MAX_ENGINES-1:0] load_req;
+  logic           [MAX_ENGINES-1:0] load_valid;
+  fth_llr_beat_t  [MAX_ENGINES-1:0] load_data;
+  logic           [MAX_ENGINES-1:0] load_last;
+  logic           [MAX_ENGINES-1:0] load_err;
 
   // Counters and log
   logic           [  CNT_INC_W-1:0] cnt_drop_inc;

@@ -460,7 +460,7 @@ package tb_llr_pkg;
     tb_rng rng;
     tb_board board;
     tb_stream stream;
-    tb_engine engines[NUM_ENGINES];
+    tb_engine engines[MAX_ENGINES];
     tb_job pool[$];
     tb_cand cands[int];
     fth_code codes[int];

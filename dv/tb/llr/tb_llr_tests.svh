@@ -568,7 +568,7 @@ class tb_llr_tests;
         env.engines[j].delay = j;
         env.engines[j].delay_max = 0;
       end
-      repeat (NUM_ENGINES) env.pool.push_back(env.make_job(cands[c], sizes[c]));
+      repeat (MAX_ENGINES) env.pool.push_back(env.make_job(cands[c], sizes[c]));
       wait_loads("load alone", 2000);
       together = 0;
       foreach (env.engines[j]) begin
@@ -579,7 +579,7 @@ class tb_llr_tests;
       $display(
           "tb_llr: load of N = %0d alone: %0d cycles from request to last beat (%0.2f LLRs per cycle), four siblings: %0d cycles each at most",
           n, alone, real'(n) / real'(alone), together);
-      board.check(together <= alone + longint'(NUM_ENGINES), $sformatf(
+      board.check(together <= alone + longint'(MAX_ENGINES), $sformatf(
                   "load alone: four sibling loads took %0d cycles, one took %0d", together, alone));
     end
     pulse_close(1);

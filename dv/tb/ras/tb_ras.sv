@@ -21,29 +21,29 @@ module tb_ras;
 
   // DUT
   logic                                              scrub_busy;
-  logic            [NUM_ENGINES-1:0]                 engine_en;
+  logic            [MAX_ENGINES-1:0]                 engine_en;
   logic            [            7:0]                 restart_limit;
   logic            [            7:0]                 good_clear;
   logic            [           15:0]                 wdog_base;
   logic            [            7:0]                 wdog_scale;
-  logic            [NUM_ENGINES-1:0][NUM_FRAMES-1:0] frame_busy;
-  fth_frame_info_t [NUM_ENGINES-1:0][NUM_FRAMES-1:0] frame_info;
-  logic            [NUM_ENGINES-1:0]                 res_valid;
-  logic            [NUM_ENGINES-1:0]                 res_ready;
-  fth_result_t     [NUM_ENGINES-1:0]                 res;
-  logic            [NUM_ENGINES-1:0][NUM_FRAMES-1:0] frame_busy_in;
-  fth_frame_info_t [NUM_ENGINES-1:0][NUM_FRAMES-1:0] frame_info_in;
-  logic            [NUM_ENGINES-1:0]                 res_valid_in;
-  logic            [NUM_ENGINES-1:0]                 res_ready_in;
-  fth_result_t     [NUM_ENGINES-1:0]                 res_in;
-  logic            [NUM_ENGINES-1:0]                 restart_busy_in;
-  logic            [NUM_ENGINES-1:0]                 restart_valid;
-  logic            [NUM_ENGINES-1:0][   FRAME_W-1:0] restart_frame;
-  logic            [NUM_ENGINES-1:0]                 restart_busy;
-  logic            [NUM_ENGINES-1:0]                 engine_quar;
-  logic            [NUM_ENGINES-1:0]                 engine_hold;
-  logic            [NUM_ENGINES-1:0]                 wdog_event;
-  logic            [NUM_ENGINES-1:0]                 restart_event;
+  logic            [MAX_ENGINES-1:0][NUM_FRAMES-1:0] frame_busy;
+  fth_frame_info_t [MAX_ENGINES-1:0][NUM_FRAMES-1:0] frame_info;
+  logic            [MAX_ENGINES-1:0]                 res_valid;
+  logic            [MAX_ENGINES-1:0]                 res_ready;
+  fth_result_t     [MAX_ENGINES-1:0]                 res;
+  logic            [MAX_ENGINES-1:0][NUM_FRAMES-1:0] frame_busy_in;
+  fth_frame_info_t [MAX_ENGINES-1:0][NUM_FRAMES-1:0] frame_info_in;
+  logic            [MAX_ENGINES-1:0]                 res_valid_in;
+  logic            [MAX_ENGINES-1:0]                 res_ready_in;
+  fth_result_t     [MAX_ENGINES-1:0]                 res_in;
+  logic            [MAX_ENGINES-1:0]                 restart_busy_in;
+  logic            [MAX_ENGINES-1:0]                 restart_valid;
+  logic            [MAX_ENGINES-1:0][   FRAME_W-1:0] restart_frame;
+  logic            [MAX_ENGINES-1:0]                 restart_busy;
+  logic            [MAX_ENGINES-1:0]                 engine_quar;
+  logic            [MAX_ENGINES-1:0]                 engine_hold;
+  logic            [MAX_ENGINES-1:0]                 wdog_event;
+  logic            [MAX_ENGINES-1:0]                 restart_event;
 
   fth_ras #(
       .SCRUB_CYCLES(SCRUB_CYCLES)
@@ -75,24 +75,24 @@ module tb_ras;
   // outputs of the cycle and works out its events, and the model state it
   // leaves is driven after the next rising edge.
   longint cycle;
-  longint start[NUM_ENGINES][NUM_FRAMES];
-  longint finish[NUM_ENGINES][NUM_FRAMES];
-  fth_hyp_code_e own_code[NUM_ENGINES][NUM_FRAMES];
-  res_kind_e pending[NUM_ENGINES][NUM_FRAMES];
-  bit fired[NUM_ENGINES][NUM_FRAMES];
-  longint free_at[NUM_ENGINES][NUM_FRAMES];  // first cycle a dispatch may show
-  bit offering[NUM_ENGINES];
-  int offer_frame[NUM_ENGINES];
-  longint restart_at[NUM_ENGINES];
-  bit ras_restarting[NUM_ENGINES];
-  bit exp_pulse[NUM_ENGINES];
-  int exp_frame[NUM_ENGINES];
-  int restarts[NUM_ENGINES];
-  int streak[NUM_ENGINES];
-  bit exp_quar[NUM_ENGINES];
-  bit hold_results[NUM_ENGINES];  // result ready held low
-  bit restart_ends_early[NUM_ENGINES];  // restart ends with results still owed
-  logic [NUM_ENGINES-1:0] engine_en_prev;
+  longint start[MAX_ENGINES][NUM_FRAMES];
+  longint finish[MAX_ENGINES][NUM_FRAMES];
+  fth_hyp_code_e own_code[MAX_ENGINES][NUM_FRAMES];
+  res_kind_e pending[MAX_ENGINES][NUM_FRAMES];
+  bit fired[MAX_ENGINES][NUM_FRAMES];
+  longint free_at[MAX_ENGINES][NUM_FRAMES];  // first cycle a dispatch may show
+  bit offering[MAX_ENGINES];
+  int offer_frame[MAX_ENGINES];
+  longint restart_at[MAX_ENGINES];
+  bit ras_restarting[MAX_ENGINES];
+  bit exp_pulse[MAX_ENGINES];
+  int exp_frame[MAX_ENGINES];
+  int restarts[MAX_ENGINES];
+  int streak[MAX_ENGINES];
+  bit exp_quar[MAX_ENGINES];
+  bit hold_results[MAX_ENGINES];  // result ready held low
+  bit restart_ends_early[MAX_ENGINES];  // restart ends with results still owed
+  logic [MAX_ENGINES-1:0] engine_en_prev;
   int ready_percent;
   int passed;
   int failed;
@@ -123,7 +123,7 @@ module tb_ras;
   endfunction
 
   task automatic model_reset();
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       for (int f = 0; f < NUM_FRAMES; f++) begin
         frame_busy[e][f] = 1'b0;
         frame_info[e][f] = '0;
@@ -148,7 +148,7 @@ module tb_ras;
 
   // Outputs of the cycle that ends at the next rising edge
   task automatic check_outputs();
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       check(restart_valid[e] == exp_pulse[e], $sformatf(
             "engine %0d restart %0b, expected %0b", e, restart_valid[e], exp_pulse[e]));
       if (restart_valid[e] && exp_pulse[e]) begin
@@ -169,11 +169,11 @@ module tb_ras;
 
   // Events of the cycle that is ending, and the model state of the next one
   task automatic step_models();
-    bit taken[NUM_ENGINES][NUM_FRAMES];
-    bit candidate[NUM_ENGINES][NUM_FRAMES];
+    bit taken[MAX_ENGINES][NUM_FRAMES];
+    bit candidate[MAX_ENGINES][NUM_FRAMES];
     bit blocked;
 
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       bit reenable;
       reenable = engine_en[e] && !engine_en_prev[e];
       for (int f = 0; f < NUM_FRAMES; f++) taken[e][f] = 1'b0;
@@ -230,10 +230,10 @@ module tb_ras;
 
     // Quarantine in index order, never the last working engine
     begin
-      logic [NUM_ENGINES-1:0] working;
-      for (int e = 0; e < NUM_ENGINES; e++) working[e] = engine_en[e] && !exp_quar[e];
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        logic [NUM_ENGINES-1:0] others;
+      logic [MAX_ENGINES-1:0] working;
+      for (int e = 0; e < MAX_ENGINES; e++) working[e] = engine_en[e] && !exp_quar[e];
+      for (int e = 0; e < MAX_ENGINES; e++) begin
+        logic [MAX_ENGINES-1:0] others;
         others = working;
         others[e] = 1'b0;
         if (restart_valid[e] && !(engine_en[e] && !engine_en_prev[e]) &&
@@ -246,7 +246,7 @@ module tb_ras;
     end
 
     // Expected pulses of the next cycle
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       blocked = restart_valid[e] || ras_restarting[e] || restart_busy[e];
       for (int f = 0; f < NUM_FRAMES; f++) begin
         candidate[e][f] = frame_busy[e][f] && !taken[e][f] && !fired[e][f] &&
@@ -258,7 +258,7 @@ module tb_ras;
     end
 
     // Engine models
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       for (int f = 0; f < NUM_FRAMES; f++) begin
         if (taken[e][f]) begin
           frame_busy[e][f] = 1'b0;
@@ -372,7 +372,7 @@ module tb_ras;
   endtask
 
   task automatic wait_all_idle();
-    for (int e = 0; e < NUM_ENGINES; e++) wait_idle(e);
+    for (int e = 0; e < MAX_ENGINES; e++) wait_idle(e);
   endtask
 
   task automatic do_reset(input int cycles);
@@ -426,7 +426,7 @@ module tb_ras;
     wdog_base  = 16'd100;
     wdog_scale = 8'd2;
     for (int n_log = 5; n_log <= 9; n_log++) begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int e = 0; e < MAX_ENGINES; e++) begin
         dispatch(e, (e + n_log) % 2, n_log, HANG);
         tick();
       end
@@ -598,7 +598,7 @@ module tb_ras;
     restart_limit = 8'd3;
     good_clear = 8'd4;
     for (int c = 0; c < cycles; c++) begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int e = 0; e < MAX_ENGINES; e++) begin
         for (int f = 0; f < NUM_FRAMES; f++) begin
           if (!engine_hold[e] && !restart_busy[e] && !frame_busy[e][f] &&
               cycle >= free_at[e][f] && $urandom_range(

@@ -97,15 +97,15 @@ class tb_env;
   int refusals;
 
   // Engines
-  tb_frame frames[NUM_ENGINES][NUM_FRAMES];
-  int load_q[NUM_ENGINES][$];  // frames waiting to load
-  bit load_busy[NUM_ENGINES];
-  tb_hyp load_hyp[NUM_ENGINES];
-  tb_batch load_batch[NUM_ENGINES];
-  longint load_due[NUM_ENGINES];
-  int res_frame[NUM_ENGINES];
-  bit [NUM_ENGINES-1:0] engine_en;
-  bit [NUM_ENGINES-1:0] engine_quar;
+  tb_frame frames[MAX_ENGINES][NUM_FRAMES];
+  int load_q[MAX_ENGINES][$];  // frames waiting to load
+  bit load_busy[MAX_ENGINES];
+  tb_hyp load_hyp[MAX_ENGINES];
+  tb_batch load_batch[MAX_ENGINES];
+  longint load_due[MAX_ENGINES];
+  int res_frame[MAX_ENGINES];
+  bit [MAX_ENGINES-1:0] engine_en;
+  bit [MAX_ENGINES-1:0] engine_quar;
   int dispatches;
   int fastest_dispatch = 1000000;  // cycles from a candidate event
   int second_frame_dispatches;
@@ -139,7 +139,7 @@ class tb_env;
     rng = new(64'(seed));
     engine_en = '1;
     engine_quar = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       for (int f = 0; f < NUM_FRAMES; f++) frames[e][f] = new();
     end
     for (int l = 0; l < NUM_AL; l++) threshold[l] = PM_W'(rng.range(100, PM_MAX));
@@ -183,7 +183,7 @@ class tb_env;
       frz_has[s]  = 1'b0;
     end
     cmp_busy = 1'b0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       for (int f = 0; f < NUM_FRAMES; f++) frames[e][f].busy = 1'b0;
       load_q[e] = {};
       load_busy[e] = 1'b0;
@@ -321,7 +321,7 @@ class tb_env;
         end
       end
     end
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       vif.load_req_ready[e] = rng.chance(load_ready_pct);
       vif.load_last[e] = load_busy[e] && load_due[e] <= cycle;
     end
@@ -341,7 +341,7 @@ class tb_env;
   endfunction
 
   function void drive_engines();
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       bit free;
       free = 1'b0;
       for (int f = 0; f < NUM_FRAMES; f++) begin
@@ -777,7 +777,7 @@ class tb_env;
   function void llr_release(int bank);
     check(bank_bound[bank] && bank_end_sent[bank], $sformatf(
           "bank %0d released before its end event", bank));
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       if (load_busy[e] && load_batch[e].slot == bank) begin
         error($sformatf("bank %0d released during a load of engine %0d", bank, e));
       end
@@ -841,7 +841,7 @@ class tb_env;
   function void sample_engines();
     int chosen;
     chosen = -1;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       if (vif.disp_valid[e]) begin
         check(chosen < 0, "dispatch to two engines");
         chosen = e;
@@ -852,7 +852,7 @@ class tb_env;
       if (vif.disp_ready[chosen]) dispatch(chosen, vif.disp);
     end
 
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       // Loads
       if (vif.load_req_valid[e] && vif.load_req_ready[e]) begin
         tb_frame frame;
@@ -898,7 +898,7 @@ class tb_env;
     // cycle, so a frame taken in the flush cycle runs on.
     if (vif.flush_valid) begin
       flushes++;
-      for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int e = 0; e < MAX_ENGINES; e++) begin
         for (int f = 0; f < NUM_FRAMES; f++) begin
           tb_frame frame;
           frame = frames[e][f];
@@ -930,7 +930,7 @@ class tb_env;
           "dispatch to engine %0d, disabled or quarantined", e));
     if (frames[e][0].busy || frames[e][1].busy) begin
       second_frame_dispatches++;
-      for (int o = 0; o < NUM_ENGINES; o++) begin
+      for (int o = 0; o < MAX_ENGINES; o++) begin
         if (engine_en[o] && !engine_quar[o] && !frames[o][0].busy && !frames[o][1].busy) begin
           error($sformatf("dispatch to busy engine %0d while engine %0d is idle", e, o));
         end

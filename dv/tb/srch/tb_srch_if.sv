@@ -9,8 +9,8 @@ interface tb_srch_if
   logic                                               rst_n;
 
   // Registers
-  logic             [NUM_ENGINES-1:0]                 engine_en;
-  logic             [NUM_ENGINES-1:0]                 engine_quar;
+  logic             [MAX_ENGINES-1:0]                 engine_en;
+  logic             [MAX_ENGINES-1:0]                 engine_quar;
   logic                                               srch_abort;
   logic             [     NUM_AL-1:0][      PM_W-1:0] threshold;
   logic                                               srch_idle;
@@ -47,10 +47,10 @@ interface tb_srch_if
   fth_llr_cand_t                                      cand;
   logic                                               end_valid;
   logic             [     BANK_W-1:0]                 end_bank;
-  logic             [NUM_ENGINES-1:0]                 load_req_valid;
-  logic             [NUM_ENGINES-1:0]                 load_req_ready;
-  logic             [NUM_ENGINES-1:0][    BANK_W-1:0] load_req_bank;
-  logic             [NUM_ENGINES-1:0]                 load_last;
+  logic             [MAX_ENGINES-1:0]                 load_req_valid;
+  logic             [MAX_ENGINES-1:0]                 load_req_ready;
+  logic             [MAX_ENGINES-1:0][    BANK_W-1:0] load_req_bank;
+  logic             [MAX_ENGINES-1:0]                 load_last;
 
   // fth_frz
   logic                                               cmp_valid;
@@ -65,13 +65,13 @@ interface tb_srch_if
   logic             [  HYP_CNT_W-1:0]                 prog_release_count;
 
   // Engines
-  logic             [NUM_ENGINES-1:0]                 disp_valid;
-  logic             [NUM_ENGINES-1:0]                 disp_ready;
+  logic             [MAX_ENGINES-1:0]                 disp_valid;
+  logic             [MAX_ENGINES-1:0]                 disp_ready;
   fth_dispatch_t                                      disp;
-  logic             [NUM_ENGINES-1:0][NUM_FRAMES-1:0] frame_busy;
-  logic             [NUM_ENGINES-1:0]                 res_valid;
-  logic             [NUM_ENGINES-1:0]                 res_ready;
-  fth_result_t      [NUM_ENGINES-1:0]                 res;
+  logic             [MAX_ENGINES-1:0][NUM_FRAMES-1:0] frame_busy;
+  logic             [MAX_ENGINES-1:0]                 res_valid;
+  logic             [MAX_ENGINES-1:0]                 res_ready;
+  fth_result_t      [MAX_ENGINES-1:0]                 res;
   logic                                               flush_valid;
   logic             [     SLOT_W-1:0]                 flush_slot;
 

@@ -403,8 +403,8 @@ class tb_tests;
     start = env.cycle;
     while (!env.quiet() && env.cycle - start < 64'd300000) begin
       repeat (400) @(negedge env.vif.clk);
-      env.engine_en   = NUM_ENGINES'(rng.range(1, 15));
-      env.engine_quar = NUM_ENGINES'(rng.chance(30) ? rng.range(0, 15) : 0) & ~env.engine_en;
+      env.engine_en   = MAX_ENGINES'(rng.range(1, 15));
+      env.engine_quar = MAX_ENGINES'(rng.chance(30) ? rng.range(0, 15) : 0) & ~env.engine_en;
       if (rng.chance(30)) env.engine_quar = env.engine_en & ~(env.engine_en & -env.engine_en);
     end
     env.engine_en   = '1;

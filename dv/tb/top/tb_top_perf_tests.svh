@@ -30,7 +30,7 @@ class fth_top_perf_tests;
   localparam bit [11:0] REG_ENGINE_EN = 12'h014;
   localparam int THROUGHPUT_LIMIT = 16000;
   localparam int LATENCY_LIMIT = 900;
-  localparam int STREAMS = NUM_ENGINES * NUM_FRAMES;
+  localparam int STREAMS = MAX_ENGINES * NUM_FRAMES;
 
   fth_top_tests base;
   fth_top_env env;
@@ -110,7 +110,7 @@ class fth_top_perf_tests;
   endtask
 
   function void probe_engines();
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       if (tb_top.dut.disp_valid[e] && tb_top.dut.disp_ready[e]) begin
         fth_perf_decode decode;
         decode = new();
@@ -238,7 +238,7 @@ class fth_top_perf_tests;
     limit = env.ctl.cycle + base.timeout_for(64);
     while (!env.llr.idle() && env.ctl.cycle < limit) @(posedge env.ctl.clk);
     enable_cycle = env.ctl.cycle;
-    env.apb.write(REG_ENGINE_EN, 32'((1 << NUM_ENGINES) - 1));
+    env.apb.write(REG_ENGINE_EN, 32'((1 << MAX_ENGINES) - 1));
     env.wait_done(base.timeout_for(64), name);
     env.llr.stall_percent = 20;
 

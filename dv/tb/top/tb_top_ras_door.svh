@@ -343,16 +343,16 @@ class fth_ras_probe;
   virtual fth_axi_if axi;
 
   // Engines
-  bit busy[NUM_ENGINES][NUM_FRAMES];
-  int running[NUM_ENGINES][NUM_FRAMES];  // slot * 64 + hypothesis
-  longint rise_cycle[NUM_ENGINES][NUM_FRAMES];
-  int handed[NUM_ENGINES];  // dispatch waiting for its frame, -1 for none
-  int dispatches[NUM_ENGINES];
-  int results[NUM_ENGINES];
-  int requeues[NUM_ENGINES];
-  int engine_errors[NUM_ENGINES];
-  longint busy_cycles[NUM_ENGINES];
-  int uncorr_pulses[NUM_ENGINES][PE_ERR_KINDS];  // o_err_uncorr, one count per pulse bit
+  bit busy[MAX_ENGINES][NUM_FRAMES];
+  int running[MAX_ENGINES][NUM_FRAMES];  // slot * 64 + hypothesis
+  longint rise_cycle[MAX_ENGINES][NUM_FRAMES];
+  int handed[MAX_ENGINES];  // dispatch waiting for its frame, -1 for none
+  int dispatches[MAX_ENGINES];
+  int results[MAX_ENGINES];
+  int requeues[MAX_ENGINES];
+  int engine_errors[MAX_ENGINES];
+  longint busy_cycles[MAX_ENGINES];
+  int uncorr_pulses[MAX_ENGINES][PE_ERR_KINDS];  // o_err_uncorr, one count per pulse bit
 
   // Bus
   bit [39:0] aw_addr[$];

@@ -851,7 +851,7 @@ class fth_top_ras_tests;
     bit [31:0] state;
     bit [3:0] quarantined;
     int survivor;
-    int dispatched[NUM_ENGINES];
+    int dispatched[MAX_ENGINES];
     longint stop;
     bit taken;
     counters_t prior;
@@ -862,7 +862,7 @@ class fth_top_ras_tests;
 
     // Every engine starves until three are quarantined
     env.apb.write(REG_RESTART_CFG, 32'h00FF_0001);
-    for (int e = 0; e < NUM_ENGINES; e++) door.hold_prog(e);
+    for (int e = 0; e < MAX_ENGINES; e++) door.hold_prog(e);
     plan = batch_of(12, AL_1, 20, 24);
     env.host.submit(plan, job);
     job.batch.injected |= code_bit(HYP_ENGINE_ERROR);
@@ -875,13 +875,13 @@ class fth_top_ras_tests;
       engine_state(state);
       quarantined = state[11:8];
     end
-    for (int e = 0; e < NUM_ENGINES; e++) door.free_prog(e);
+    for (int e = 0; e < MAX_ENGINES; e++) door.free_prog(e);
     check($countones(quarantined) == 3, $sformatf("quarantine: ENGINE_STATE %h", state));
     env.wait_done(base.timeout_for(24), "quarantine starved batch");
     engine_state(state);
     check(state[11:8] == quarantined, $sformatf("quarantine: ENGINE_STATE %h after release", state));
     survivor = 0;
-    for (int e = 0; e < NUM_ENGINES; e++) if (!quarantined[e]) survivor = e;
+    for (int e = 0; e < MAX_ENGINES; e++) if (!quarantined[e]) survivor = e;
     $display("tb_top: ras_quarantine: quarantined %b, engine %0d kept", quarantined, survivor);
 
     // Search keeps running on the last engine
@@ -890,13 +890,13 @@ class fth_top_ras_tests;
     env.wait_done(base.timeout_for(16), "quarantine last engine");
     check(job.done && job.status[13:10] == JOB_OK, "quarantine: batch on the last engine not OK");
     if (job.done) base.check_sent(job);
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       check((probe.dispatches[e] > dispatched[e]) == (e == survivor), $sformatf(
             "quarantine: engine %0d took %0d dispatches", e, probe.dispatches[e] - dispatched[e]));
     end
 
     // ENGINE_EN cleared and set brings an engine back
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       if (!quarantined[e]) continue;
       env.apb.write(REG_ENGINE_EN, 32'hF & ~(32'h1 << e));
       env.apb.write(REG_ENGINE_EN, 32'hF);
@@ -907,7 +907,7 @@ class fth_top_ras_tests;
     env.submit(batch_of(16, AL_1, 20, 24), job);
     env.wait_done(base.timeout_for(32), "quarantine re-enabled");
     check(job.done && job.status[13:10] == JOB_OK, "quarantine: batch after re-enable not OK");
-    for (int e = 0; e < NUM_ENGINES; e++) begin
+    for (int e = 0; e < MAX_ENGINES; e++) begin
       check(probe.dispatches[e] > dispatched[e], $sformatf(
             "quarantine: engine %0d idle after re-enable", e));
     end
@@ -972,7 +972,7 @@ class fth_top_ras_tests;
     while (victim < 0 && !job.done && env.ctl.cycle < stop) begin
       @(negedge env.ctl.clk);
       choices = {};
-      for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int e = 0; e < MAX_ENGINES; e++) begin
         for (int f = 0; f < NUM_FRAMES; f++) begin
           bit started;
           int count;
@@ -1003,7 +1003,7 @@ class fth_top_ras_tests;
       end
 
       // Free slots, which must do no harm
-      for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int e = 0; e < MAX_ENGINES; e++) begin
         for (int f = 0; f < NUM_FRAMES; f++) begin
           bit started;
           int count;
@@ -1051,7 +1051,7 @@ class fth_top_ras_tests;
       fth_job filler;
       fth_stream_beat_t beats[$];
       fth_batch_plan plan;
-      int pulses[NUM_ENGINES][PE_ERR_KINDS];
+      int pulses[MAX_ENGINES][PE_ERR_KINDS];
       int slot;
       int requeues;
       longint injected;
@@ -1180,7 +1180,7 @@ class fth_top_ras_tests;
   task t_crc_flips();
     env.begin_test();
     for (int round = 0; round < 6; round++) crc_case(4'hF, round % 2 == 1);
-    for (int e = 0; e < NUM_ENGINES; e++) crc_case(4'(1 << e), e % 2 == 1);
+    for (int e = 0; e < MAX_ENGINES; e++) crc_case(4'(1 << e), e % 2 == 1);
     env.apb.write(REG_ENGINE_EN, 32'hF);
   endtask
 
