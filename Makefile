@@ -53,6 +53,8 @@ BUILDS := fth_ram_sp:rtl/fth_mem.f \
 PROOF_BUILDS := fth_path:rtl/fth_path_crc.f:proof \
                 fth_crc:rtl/fth_path_crc.f:proof \
                 fth_pe:rtl/fth_engine.f:proof
+# Builds with parameter overrides, top:file list::name=value[,name=value]
+PARAM_BUILDS := fth_top:rtl/fth_top.f::NUM_ENGINES=1
 
 .PHONY: all lint test elab vectors cycles mutants mutants-draw formal test-coverage clean
 
@@ -61,14 +63,15 @@ all: lint test elab
 # LINT
 lint:
 	@mkdir -p $(BUILD)/lint
-	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS); do IFS=: read -r top list size <<< "$$b"; \
-	  name=$$top$${size:+_$$size}; defines=$${size:+-DFTH_PROOF_SIZE}; \
+	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS) $(PARAM_BUILDS); do IFS=: read -r top list size params <<< "$$b"; \
+	  name=$$top$${size:+_$$size}$${params:+_$${params//,/_}}; defines=$${size:+-DFTH_PROOF_SIZE}; \
+	  vparams=; sparams=; for p in $${params//,/ }; do vparams+=" -G$$p"; sparams+=" -G $$p"; done; \
 	  if [ ! -f $$list ]; then echo "lint: $$name: missing $$list"; fail=1; continue; fi; \
-	  if $(VERILATOR) --lint-only -Wall -Wno-MULTITOP $$defines --top-module $$top -f dv/lint/verilator.vlt.f \
+	  if $(VERILATOR) --lint-only -Wall -Wno-MULTITOP $$defines $$vparams --top-module $$top -f dv/lint/verilator.vlt.f \
 	       -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.verilator.log 2>&1; \
 	  then echo "lint: $$name: verilator clean"; \
 	  else echo "lint: $$name: verilator FAILED"; cat $(BUILD)/lint/$$name.verilator.log; fail=1; fi; \
-	  if $(SLANG) --quiet -Werror $$defines --top $$top -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.slang.log 2>&1; \
+	  if $(SLANG) --quiet -Werror $$defines $$sparams --top $$top -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.slang.log 2>&1; \
 	  then echo "lint: $$name: slang clean"; \
 	  else echo "lint: $$name: slang FAILED"; cat $(BUILD)/lint/$$name.slang.log; fail=1; fi; \
 	done; exit $$fail
@@ -112,9 +115,10 @@ run-%:
 elab:
 	@mkdir -p $(BUILD)/elab
 	@test -d $(FLOW_HOME)/platforms/asap7/lib/NLDM || { echo "elab: ASAP7 platform not found at $(FLOW_HOME)"; exit 1; }
-	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS); do IFS=: read -r top list size <<< "$$b"; \
-	  name=$$top$${size:+_$$size}; \
-	  if TOP=$$top LIST=$$list DEFINES="$${size:+-D FTH_PROOF_SIZE}" LIBDIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS) $(PARAM_BUILDS); do IFS=: read -r top list size params <<< "$$b"; \
+	  name=$$top$${size:+_$$size}$${params:+_$${params//,/_}}; \
+	  sparams=; for p in $${params//,/ }; do sparams+=" -G $$p"; done; \
+	  if TOP=$$top LIST=$$list DEFINES="$${size:+-D FTH_PROOF_SIZE}$$sparams" LIBDIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	       $(YOSYS) -q -c syn/elab.tcl > $(BUILD)/elab/$$name.log 2>&1; \
 	  then echo "elab: $$name: clean"; \
 	  else echo "elab: $$name: FAILED"; tail -n 40 $(BUILD)/elab/$$name.log; fail=1; fi; \
