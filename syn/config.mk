@@ -31,11 +31,22 @@ fth_top_MACROS := fakeram7_2048x39 fakeregfile_32x46 fakeram7_64x256
 fth_pe_HIERARCHICAL := 1
 fth_top_PARTS := fth_pe
 
+# ONE-ENGINE TOP LEVEL
+# fth_top at NUM_ENGINES = 1 for the gate-level tests. It joins the same
+# engine netlist as fth_top.
+fth_top_e1_TOP := fth_top
+fth_top_e1_PARAMS := NUM_ENGINES 1
+fth_top_e1_LIST := rtl/fth_top.f
+fth_top_e1_MACROS := $(fth_top_MACROS)
+fth_top_e1_PARTS := fth_pe
+fth_top_e1_CORNERS := WC
+
 ifeq ($(strip $($(DESIGN)_LIST)),)
   $(error DESIGN must name a unit of syn/config.mk, got '$(DESIGN)')
 endif
 
-export DESIGN_NAME = $(DESIGN)
+export DESIGN_NAME = $(or $($(DESIGN)_TOP),$(DESIGN))
+export VERILOG_TOP_PARAMS = $($(DESIGN)_PARAMS)
 export DESIGN_NICKNAME = $(DESIGN)
 
 # File lists nest with -f and name files from the repository root, so they
