@@ -2802,6 +2802,17 @@ the wiring it has a free-running cycle counter for the encode statuses, an
 edge detector on SRCH_EN and a registered sum of the error counter
 increments.
 
+The engine count is the parameter ``NUM_ENGINES`` of fth_top (1 to 4,
+default 4, the shipped build). fth_csr, fth_top_cnt, fth_ras, fth_llr (its
+load ports), fth_frz (its program ports and prefetch streams) and fth_srch
+take it from fth_top. ``MAX_ENGINES`` of ``fth_pkg`` stays 4 and sets the
+register fields and the engine index of records and log entries, so
+software sees one register map. The round robins over engines and frame
+streams wrap at the built count, which also holds for three engines, where
+the stream count is not a power of two. ``make lint`` and ``make elab`` check
+a one-engine fth_top beside the shipped build, and the gate-level tests run
+one (``fth_top_e1``, see Synthesis).
+
 =============  ===============================================================
 module         role
 =============  ===============================================================
@@ -3091,6 +3102,13 @@ four engine instances share. The paths between units are timed through the
 engine's own gates. The target refuses an engine netlist that is missing or
 older than the engine sources, so fth_top is run together with the engine as
 ``make synth DESIGN="fth_pe fth_top"``.
+
+``fth_top_e1`` is fth_top at ``NUM_ENGINES = 1`` (``fth_top_e1_PARAMS``,
+passed to slang by the flow's ``VERILOG_TOP_PARAMS``). Its netlist keeps the
+module name fth_top and joins the same fth_pe netlist, so it is run as
+``make synth DESIGN="fth_pe fth_top_e1"`` or after an fth_pe run of the same
+sources. It is the netlist of the gate-level tests, because a four-engine
+netlist is too large for a gate-level simulator on this machine.
 
 Pre-placement figures
 ~~~~~~~~~~~~~~~~~~~~~

@@ -268,6 +268,13 @@ changed while the ring's enable is set.
 The watchdog limit of a frame is ``WDOG_BASE + WDOG_SCALE * N`` cycles from
 dispatch, at least twice the worst legal decode at the reset values.
 
+The shipped build has four engines. A build with fewer engines
+(``NUM_ENGINES`` of fth_top, 1 to 4) keeps the same register map. ENGINE_EN
+then resets to ``2^NUM_ENGINES - 1``, its bits of absent engines read 0 and
+ignore writes, and the busy and quarantined bits of absent engines in
+ENGINE_STATE read 0. The error log and the records name only engines that
+exist.
+
 The interrupt is ``|(IRQ_STATUS & IRQ_ENABLE)``. SRCH_DONE (ENC_DONE) sets
 when COAL_COUNT statuses of that job type have been posted since the bit was
 last clear, or when COAL_TIMER cycles have passed since the first unsignalled
