@@ -495,9 +495,9 @@ module fth_frz
 
   fth_frz_store #(
       .NUM_ENGINES(NUM_ENGINES),
-      .MACRO     (PROG_MACRO),
-      .SLOT_WORDS(SLOT_WORDS),
-      .FIFO_DEPTH(FIFO_DEPTH)
+      .MACRO      (PROG_MACRO),
+      .SLOT_WORDS (SLOT_WORDS),
+      .FIFO_DEPTH (FIFO_DEPTH)
   ) u_store (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),

@@ -127,7 +127,7 @@ module fth_llr_load
     always_comb begin
       leader[b] = rr_r[b];
       for (int k = SLOTS - 1; k >= 0; k--) begin
-        if (asking[slot_after(rr_r[b], (SLOT_IDX_W + 1)'(k))]) begin
+        if (asking[slot_after(rr_r[b], (SLOT_IDX_W+1)'(k))]) begin
           leader[b] = slot_after(rr_r[b], (SLOT_IDX_W + 1)'(k));
         end
       end
@@ -138,7 +138,8 @@ module fth_llr_load
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) rr_r[b] <= '0;
-      else if (o_rd_valid[b] && i_rd_grant[b]) rr_r[b] <= slot_after(leader[b], (SLOT_IDX_W + 1)'(1));
+      else if (o_rd_valid[b] && i_rd_grant[b])
+        rr_r[b] <= slot_after(leader[b], (SLOT_IDX_W + 1)'(1));
     end
 
     // Rotate the word so that the chunk's lanes land at their place in the beat
@@ -305,9 +306,9 @@ module fth_llr_load
   end
 
   assign o_valid = out_valid_r;
-  assign o_data = out_data_r;
-  assign o_last = out_valid_r & out_last_r;
-  assign o_err = out_valid_r & out_err_r;
+  assign o_data  = out_data_r;
+  assign o_last  = out_valid_r & out_last_r;
+  assign o_err   = out_valid_r & out_err_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -4,7 +4,7 @@ module fth_csr
   import fth_if_pkg::*;
 #(
     parameter int unsigned NUM_ENGINES = MAX_ENGINES,
-    parameter int unsigned LOG_PORTS = 4
+    parameter int unsigned LOG_PORTS   = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,

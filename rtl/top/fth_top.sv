@@ -272,7 +272,7 @@ module fth_top
   // REGISTERS
   fth_csr #(
       .NUM_ENGINES(NUM_ENGINES),
-      .LOG_PORTS(LOG_PORTS)
+      .LOG_PORTS  (LOG_PORTS)
   ) u_csr (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
