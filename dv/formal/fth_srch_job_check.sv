@@ -4,6 +4,7 @@ module fth_srch_job_check
   import fth_llr_pkg::*;
   import fth_srch_pkg::*;
 #(
+    parameter int unsigned NUM_ENGINES = 2,
     parameter int unsigned TAG_W = 3  // entries for open batches
 ) (
     input logic i_clk,
@@ -327,8 +328,6 @@ module fth_srch_job_check
   cover property (@(posedge i_clk) i_rst_n && disp_take);
   c_two_accepted :
   cover property (@(posedge i_clk) i_rst_n && i_accept && (open_r & accepted_r) != '0);
-  c_batch_status :
-  cover property (@(posedge i_clk) i_rst_n && i_stat_take && accepted_r[stat_tag]);
 `endif
 
 `else

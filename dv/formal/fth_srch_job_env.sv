@@ -5,7 +5,7 @@ module fth_srch_job_env
   import fth_srch_pkg::*;
 #(
     parameter int unsigned CMP_HOLDOFF = 2,
-    parameter int unsigned ENGINES     = 2,  // engines that the harness drives
+    parameter int unsigned NUM_ENGINES = 2,
     parameter int unsigned WR_QUEUE    = 2   // write dones owed by the write engine
 ) (
     input logic i_clk,
@@ -67,16 +67,13 @@ module fth_srch_job_env
 );
 
   // SEARCH UNIT
-  // Engines from ENGINES up stay disabled and never answer.
-  localparam logic [NUM_ENGINES-1:0] DRIVEN = NUM_ENGINES'((1 << ENGINES) - 1);
-
   logic          [NUM_ENGINES-1:0]                  engine_en;
   logic          [NUM_ENGINES-1:0]                  disp_ready;
   logic          [NUM_ENGINES-1:0]                  res_valid;
 
-  assign engine_en  = i_engine_en & DRIVEN;
-  assign disp_ready = i_disp_ready & DRIVEN;
-  assign res_valid  = i_res_valid & DRIVEN;
+  assign engine_en  = i_engine_en;
+  assign disp_ready = i_disp_ready;
+  assign res_valid  = i_res_valid;
 
   fth_srch_job_t          sjob;
   fth_cand_beat_t         scand;
@@ -126,6 +123,7 @@ module fth_srch_job_env
       };
 
   fth_srch #(
+      .NUM_ENGINES(NUM_ENGINES),
       .CMP_HOLDOFF(CMP_HOLDOFF)
   ) u_srch (
       .i_clk               (i_clk),
@@ -418,7 +416,9 @@ module fth_srch_job_env
   end
 
   // CHECKER
-  fth_srch_job_check u_check (
+  fth_srch_job_check #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_check (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_sjob_take       (sjob_take),

@@ -9,7 +9,10 @@ all
 [options]
 ~cover: mode bmc
 intake: depth 12
-record complete engine all: depth 14
+record: depth 14
+complete: depth 14
+engine: depth 14
+all: depth 14
 cover: mode cover
 cover: depth 14
 

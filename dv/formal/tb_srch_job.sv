@@ -5,6 +5,7 @@ module tb_srch_job;
   import fth_llr_pkg::*;
   import fth_srch_pkg::*;
 
+  localparam int unsigned NUM_ENGINES = 2;
   localparam int unsigned CYCLES = 200_000;
   localparam int unsigned DRAIN_CYCLES = 20_000;
 
@@ -54,7 +55,9 @@ module tb_srch_job;
 
   always #1 clk = ~clk;
 
-  fth_srch_job_env u_env (
+  fth_srch_job_env #(
+      .NUM_ENGINES(NUM_ENGINES)
+  ) u_env (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_engine_en      (engine_en),
@@ -228,7 +231,7 @@ module tb_srch_job;
 
     // Engines; a flushed frame ends quickly with HYP_ABORTED
     if ($urandom % 2_000 == 0) engine_en = NUM_ENGINES'($urandom) | NUM_ENGINES'(1);
-    if ($urandom % 3_000 == 0) engine_quar = ($urandom % 2 == 0) ? NUM_ENGINES'(1 << ($urandom % 4)) : '0;
+    if ($urandom % 3_000 == 0) engine_quar = ($urandom % 2 == 0) ? NUM_ENGINES'(1 << ($urandom % NUM_ENGINES)) : '0;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       disp_ready[e] = !(&u_env.frame_busy_r[e]) && ($urandom % 10 != 0);
       if (!u_env.res_wait_r[e]) begin
