@@ -1685,6 +1685,195 @@ Limits
 - The log RAM contents and the APB read of the head entry are not covered.
   A pushed entry is checked at the write port of the RAM.
 
+Search job-accounting check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every search descriptor that fth_dma hands to ``fth_srch`` must end in
+exactly one status. A batch that fails its reads or validation gets its
+status from the failed-batch queue of ``fth_srch_accept``. A legal batch
+takes a slot, expands its hypotheses and is dispatched, and every hypothesis
+resolves by exactly one record, whether it decodes, is skipped, fails on an
+LLR or memory error, is aborted by the host or the deadline, or comes back
+from an engine restart with ``requeue`` set and is dispatched again. The
+slot asks for its summary only when every hypothesis is resolved and then
+posts the status after the last write response. We check this with the same
+properties in a SymbiYosys harness and in a random Verilator testbench.
+
+Unlike the two proofs above, the SymbiYosys part is a bounded check, not a
+proof. Its depth (14 steps from reset, 12 for the intake group) reaches the
+first records and dispatches of a batch but no complete legal batch, which
+needs about 21 steps on its shortest path (an abort right after expansion).
+The whole lifetime of a batch, requeues and flushes included, is checked
+only by the testbench. A 1-step induction does not close without invariants
+that tie the slot, dispatch and record pipelines to the checker, and PDR
+(``abc pdr``) did not converge in 15 minutes on either the whole group or the
+intake group, so neither is part of ``make formal``.
+
+Harness
+^^^^^^^
+
+``fth_srch_job_env`` contains the real ``fth_srch`` at the search proof size
+set by ``FTH_SRCH_PROOF_SIZE`` in ``fth_pkg``: at most 16 candidates (two
+table beats) and 2 hypotheses per batch. Index widths, record and summary
+formats, the two batch slots, 16 programs per slot and the queues of four
+stay as shipped. The shipped build does not define the macro. Around the
+unit the harness holds stand-ins, each driven by free inputs within the rules
+below:
+
+- fth_dma: headers numbered in order (the ring index equals the low sequence
+  bits), the table beats that the header announces, and a write engine that
+  lets a write own the port until its last beat and answers writes in order
+  with their job reference, at most two owed at a time.
+- fth_llr: batch outcomes taken at will, at most one event per candidate of
+  a bound bank (``CAND_OK``, ``CAND_LLR_ERROR`` or ``CAND_MEM_ERROR``), and one
+  end event once every candidate has an event or the bank was closed.
+- fth_frz: compiles taken at will and answered once each, with any program
+  slot and an error at will.
+- Two engines (``fth_srch`` built with ``NUM_ENGINES`` = 2) of two frames
+  each. A dispatch takes the lowest free frame, and a result names a busy
+  frame, carries any outcome code and may be a requeue. Enables, quarantine
+  and SRCH_ABORT are free.
+
+``fth_srch_job_check`` follows each open batch in one of eight entries found
+by its sequence number: the table's hypothesis count, whether the batch took
+a slot and was bound, the hypotheses recorded, the summary and the writes
+without a response. It also tags every busy engine frame with the batch that
+was dispatched to it.
+
+In SymbiYosys the deinterleaver, the ranked lists, the program tables and
+the cycle counters of the slots and of the intake are cut points, so their
+outputs take any value in every cycle. This only adds behaviour, so a
+property that holds here holds for the real units, and it lets the deadline
+fire in any cycle. The testbench runs them unchanged.
+
+Properties
+^^^^^^^^^^
+
+Each property is written twice in the checker, as a clocked assertion of one
+boolean for sby under ``FORMAL`` and otherwise as a concurrent assertion with
+an implication and a message.
+
+=================  ========  ===================================================
+property           group     holds when
+=================  ========  ===================================================
+a_tag_free         intake    no more than eight batches are open
+a_accept_ok        intake    a batch takes a slot only after clean reads and a
+                             table of 1 to 2 hypotheses, once
+a_bind_ok          intake    a batch is bound once, to the bank of its own slot,
+                             while that bank is not bound
+a_write_order      intake    a write request is taken only after the last beat
+                             of the previous write, and no beat without one
+a_done_owed        intake    every write response belongs to an open batch with
+                             a write in flight
+a_status_open      intake    every status names an open batch, with its ring
+                             index, and closes it
+a_status_failed    intake    a batch that took no slot posts JOB_AXI_ERROR,
+                             JOB_MEM_ERROR or JOB_ILLEGAL, in that order of
+                             precedence, and made no write
+a_record_once      record    a record is written only for a hypothesis below
+                             the batch's count, at its own address, before the
+                             summary and at most once
+a_record_form      record    a record is one request of two beats
+a_summary_once     complete  the summary is written once, after every
+                             hypothesis has its record and with no hypothesis
+                             of the batch in an engine
+a_status_complete  complete  a batch that took a slot posts after its summary
+                             and with every hypothesis recorded
+a_status_written   complete  the status follows the response of every record
+                             and summary write of its batch
+a_dispatch_open    engine    a dispatch is for an open, bound batch whose
+                             summary is not written, to a hypothesis without a
+                             record and in no frame
+a_frame_open       engine    no busy frame holds a hypothesis that has a record
+a_record_idle      engine    no record is written for a hypothesis in a frame
+a_status_idle      engine    no status posts while a frame holds a hypothesis
+                             of its batch
+=================  ========  ===================================================
+
+Together, a_status_open, a_status_failed and a_status_complete give at most
+one status per batch, with no record for a failed batch and a record for
+every hypothesis of an accepted one. That every open batch does post (the
+"at least one" half) is a liveness property. The testbench checks it by
+stopping new headers and aborts at the end and requiring every batch to
+post within 20,000 cycles.
+
+Input rules
+^^^^^^^^^^^
+
+The assumptions take the neighbours' interface rules on trust. Where a unit
+asserts its rule itself, the assertion is named.
+
+- Reset is asserted in the first cycle.
+- Headers and table beats hold until taken, and a header comes only when
+  the previous table is complete.
+- A write response comes only for a write whose last beat has gone, in
+  request order (``fth_dma_wr`` answers in order on ID 0).
+- Candidate and end events follow the fth_llr rules above
+  (``a_cand_bank`` in ``fth_srch`` checks the bank).
+- A compile is answered only after it was taken (``a_cmp_answer``).
+- A result is held until taken, names a busy frame and has a code of 9 or
+  less (``a_result_slot`` in ``fth_srch_rec``), and an engine is ready only
+  with a free frame.
+
+Left out of the harness:
+
+- Engine loads are tied off, so a bank is released without waiting for them.
+- A flushed frame is not forced to end. In the testbench the engines end the
+  frames of a flushed slot with HYP_ABORTED within a few cycles, as fth_pe
+  does within 64.
+- The harness restricts the header fields to a few choices of A, two RNTIs,
+  deadlines below 64 and one unaligned address, which cover both sides of
+  every legality rule but not every value.
+- At most two hypotheses per batch and two engines are checked.
+
+Depth and run time
+^^^^^^^^^^^^^^^^^^
+
+The groups run as bounded checks with ``abc bmc3``: intake to 12 steps,
+record, complete and engine to 14. The solver time about doubles with each
+step beyond 10, so deeper checks do not fit the limit of 300 seconds. The
+cover task (``smtbmc``, 14 steps) reaches a failed batch's status at step 4,
+a batch taking its slot at step 5, a second batch taking a slot while the
+first is open at step 8, the first record at step 10 and the first dispatch
+at step 12. A complete legal batch is not reached at this depth.
+
+Simulation
+^^^^^^^^^^
+
+``tb_srch_job`` drives ``fth_srch_job_env`` with the cut points removed for
+200,000 cycles and then drains. Header fields are drawn so that most
+batches break a legality rule or exceed two hypotheses, deadlines come on a
+quarter of the batches, and host aborts, requeues (5 or 25 % of results),
+LLR and memory errors, write errors and compile errors come at rates
+redrawn every 5,000 cycles, with resets at random. The testbench fails if
+no accepted batch, abort, deadline, requeue, flush or LLR error is seen, or
+if a batch still owes its status after the drain.
+
+At seed 1 there are 17,845 statuses, 2,992 of them of batches that took a
+slot, with 278 JOB_ABORTED and 386 JOB_DEADLINE. There are 3,930 dispatches,
+4,062 records, 526 requeue results, 729 flushes and 458 LLR or memory error
+events, across 6 resets, and the drain ends after 67 cycles. Every property
+holds, and seeds 2 to 4 pass as well. The run takes under 5 seconds.
+
+Planted faults
+^^^^^^^^^^^^^^
+
+FAULTS_PLACEHOLDER
+
+Findings
+^^^^^^^^
+
+With the error log port stalled at random, ``a_log_held`` of ``fth_srch``
+fails at seed 1 of ``tb_srch_job +log_stall`` (cycle 113,441). A table
+memory error makes ``fth_srch_accept`` offer a LOG_ECC entry, and while it
+waits for the log, a later batch that fails validation passes its decision
+and overwrites the sequence number of the waiting entry, so the log names
+the wrong batch. ``decide_fail`` waits only while the waiting entry's own
+kind of failure is pending, but ``log_seq_r`` is loaded on every failed
+decision. It is not fixed here. ``make formal`` runs the testbench with the
+table-error entry taken at once, and ``make test-srch_job_log`` runs it with
+the stall as a known failure.
+
 Mutants
 -------
 
