@@ -15,27 +15,27 @@ module fth_srch_job_check
     input logic           i_scand_take,
     input fth_cand_beat_t i_scand,
 
-    input logic                   i_accept,  // a legal batch takes a slot
+    input logic                   i_accept,      // a legal batch takes a slot
     input logic [BATCH_SEQ_W-1:0] i_accept_seq,
     input logic [     SLOT_W-1:0] i_accept_slot,
 
-    input logic                 i_batch_take,
-    input fth_llr_batch_t       i_batch,
-    input logic [NUM_BANKS-1:0] i_bank_bound,
+    input logic                           i_batch_take,
+    input fth_llr_batch_t                 i_batch,
+    input logic           [NUM_BANKS-1:0] i_bank_bound,
 
-    input logic        i_req_take,
-    input fth_wr_req_t i_req,
-    input logic        i_data_take,
-    input logic        i_done_valid,
+    input logic         i_req_take,
+    input fth_wr_req_t  i_req,
+    input logic         i_data_take,
+    input logic         i_done_valid,
     input fth_job_ref_t i_done_job,
 
-    input logic          [NUM_ENGINES-1:0]                                 i_disp_valid,
-    input logic          [NUM_ENGINES-1:0]                                 i_disp_ready,
-    input fth_dispatch_t                                                   i_disp,
-    input logic          [NUM_ENGINES-1:0]                                 i_requeue_take,
-    input logic          [NUM_ENGINES-1:0]                                 i_res_frame,
-    input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0]                 i_frame_busy,
-    input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0][ HYP_W-1:0]     i_frame_hyp,
+    input logic          [NUM_ENGINES-1:0]                            i_disp_valid,
+    input logic          [NUM_ENGINES-1:0]                            i_disp_ready,
+    input fth_dispatch_t                                              i_disp,
+    input logic          [NUM_ENGINES-1:0]                            i_requeue_take,
+    input logic          [NUM_ENGINES-1:0]                            i_res_frame,
+    input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0]            i_frame_busy,
+    input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0][HYP_W-1:0] i_frame_hyp,
 
     input logic        i_stat_take,
     input fth_status_t i_stat
@@ -47,36 +47,36 @@ module fth_srch_job_check
   localparam int unsigned HYP_SEL_W = $clog2(MAX_HYPS);
 
   // BATCHES BY TAG
-  logic [TAGS-1:0]                    open_r;      // header taken, no status yet
-  logic [TAGS-1:0][ BATCH_SEQ_W-1:0]  seq_r;
-  logic [TAGS-1:0]                    axi_r;       // descriptor or table read failed
-  logic [TAGS-1:0]                    mem_r;       // table beat with a memory error
-  logic [TAGS-1:0]                    accepted_r;  // took a slot
-  logic [TAGS-1:0]                    bound_r;     // outcome bound to a bank
-  logic [TAGS-1:0]                    summary_r;   // summary write requested
-  logic [TAGS-1:0]                    requeued_r;  // some hypothesis came back from an engine
-  logic [TAGS-1:0][      HYPS_W-1:0]  hyps_r;      // hypotheses of the table
-  logic [TAGS-1:0][    MAX_HYPS-1:0]  recorded_r;
-  logic [TAGS-1:0][    WRITES_W-1:0]  writes_r;    // result writes without a done
-  logic [TAGS-1:0][CAND_COUNT_W-1:0]  cands_r;
-  logic [ TAG_W-1:0]                  cur_r;       // batch of the table beats
-  logic [RD_BEAT_W-1:0]               beat_r;
-  logic [NUM_SLOTS-1:0][TAG_W-1:0]    slot_tag_r;
+  logic [TAGS-1:0] open_r;  // header taken, no status yet
+  logic [TAGS-1:0][BATCH_SEQ_W-1:0] seq_r;
+  logic [TAGS-1:0] axi_r;  // descriptor or table read failed
+  logic [TAGS-1:0] mem_r;  // table beat with a memory error
+  logic [TAGS-1:0] accepted_r;  // took a slot
+  logic [TAGS-1:0] bound_r;  // outcome bound to a bank
+  logic [TAGS-1:0] summary_r;  // summary write requested
+  logic [TAGS-1:0] requeued_r;  // some hypothesis came back from an engine
+  logic [TAGS-1:0][HYPS_W-1:0] hyps_r;  // hypotheses of the table
+  logic [TAGS-1:0][MAX_HYPS-1:0] recorded_r;
+  logic [TAGS-1:0][WRITES_W-1:0] writes_r;  // result writes without a done
+  logic [TAGS-1:0][CAND_COUNT_W-1:0] cands_r;
+  logic [TAG_W-1:0] cur_r;  // batch of the table beats
+  logic [RD_BEAT_W-1:0] beat_r;
+  logic [NUM_SLOTS-1:0][TAG_W-1:0] slot_tag_r;
   logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0][TAG_W-1:0] frame_tag_r;
-  logic [WR_LEN_W:0]                  beats_left_r;
+  logic [WR_LEN_W:0] beats_left_r;
 
   // EVENTS
-  logic [ TAG_W-1:0] job_tag;
-  logic [ TAG_W-1:0] accept_tag;
-  logic [ TAG_W-1:0] bind_tag;
-  logic [ TAG_W-1:0] req_tag;
-  logic [ TAG_W-1:0] done_tag;
-  logic [ TAG_W-1:0] disp_tag;
-  logic [ TAG_W-1:0] stat_tag;
-  logic [ HYP_W-1:0] req_hyp;
-  logic              record_take;
-  logic              summary_take;
-  logic              disp_take;
+  logic [TAG_W-1:0] job_tag;
+  logic [TAG_W-1:0] accept_tag;
+  logic [TAG_W-1:0] bind_tag;
+  logic [TAG_W-1:0] req_tag;
+  logic [TAG_W-1:0] done_tag;
+  logic [TAG_W-1:0] disp_tag;
+  logic [TAG_W-1:0] stat_tag;
+  logic [HYP_W-1:0] req_hyp;
+  logic record_take;
+  logic summary_take;
+  logic disp_take;
   logic [HYPS_W-1:0] beat_hyps;
 
   // An open batch is found by its sequence number, and a new header takes
@@ -123,7 +123,8 @@ module fth_srch_job_check
     found = 1'b0;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       for (int f = 0; f < NUM_FRAMES; f++) begin
-        if (i_frame_busy[e][f] && frame_tag_r[e][f] == tag && i_frame_hyp[e][f] == hyp) found = 1'b1;
+        if (i_frame_busy[e][f] && frame_tag_r[e][f] == tag && i_frame_hyp[e][f] == hyp)
+          found = 1'b1;
       end
     end
     return found;
@@ -240,19 +241,26 @@ module fth_srch_job_check
       i_req.addr[4:0] == '0);
   assign summary_once = !summary_take ||
       (open_r[req_tag] && seq_r[req_tag] == i_req.job.seq && accepted_r[req_tag] &&
-       !summary_r[req_tag] && recorded_r[req_tag] == all_hyps(hyps_r[req_tag]) && !batch_in_engine(req_tag));
+       !summary_r[req_tag] && recorded_r[req_tag] == all_hyps(
+      hyps_r[req_tag]
+  ) && !batch_in_engine(
+      req_tag
+  ));
 
   assign disp_ok = !disp_take ||
       (open_r[disp_tag] && bound_r[disp_tag] && !summary_r[disp_tag] &&
        HYPS_W'(i_disp.hyp) < hyps_r[disp_tag] && !recorded_r[disp_tag][i_disp.hyp[HYP_SEL_W-1:0]] &&
-       !in_engine(disp_tag, i_disp.hyp));
+       !in_engine(
+      disp_tag, i_disp.hyp
+  ));
 
   always_comb begin
     result_ok = 1'b1;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       for (int f = 0; f < NUM_FRAMES; f++) begin
         if (i_frame_busy[e][f] && !(open_r[frame_tag_r[e][f]] && accepted_r[frame_tag_r[e][f]] &&
-            !recorded_r[frame_tag_r[e][f]][i_frame_hyp[e][f][HYP_SEL_W-1:0]])) result_ok = 1'b0;
+            !recorded_r[frame_tag_r[e][f]][i_frame_hyp[e][f][HYP_SEL_W-1:0]]))
+          result_ok = 1'b0;
       end
     end
   end
@@ -266,9 +274,9 @@ module fth_srch_job_check
       (recorded_r[stat_tag] == '0 && !summary_r[stat_tag] &&
        (axi_r[stat_tag] ? i_stat.code == JOB_AXI_ERROR :
         mem_r[stat_tag] ? i_stat.code == JOB_MEM_ERROR : i_stat.code == JOB_ILLEGAL));
-  assign stat_done_ok = !i_stat_take || !accepted_r[stat_tag] ||
-      (recorded_r[stat_tag] == all_hyps(hyps_r[stat_tag]) && summary_r[stat_tag] &&
-       i_stat.code != JOB_ILLEGAL && i_stat.code != JOB_MEM_ERROR);
+  assign stat_done_ok = !i_stat_take || !accepted_r[stat_tag] || (recorded_r[stat_tag] == all_hyps(
+      hyps_r[stat_tag]
+  ) && summary_r[stat_tag] && i_stat.code != JOB_ILLEGAL && i_stat.code != JOB_MEM_ERROR);
   assign stat_written = !i_stat_take || writes_r[stat_tag] == '0;
   assign stat_idle = !i_stat_take || !batch_in_engine(stat_tag);
   assign write_order = (!i_req_take || beats_left_r == '0) && (!i_data_take || beats_left_r != '0);
@@ -342,7 +350,10 @@ module fth_srch_job_check
 
   a_bind_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_batch_take && i_batch.bound |-> bind_ok)
-  else $error("fth_srch_job_check: batch %0d bound to bank %0d out of turn", i_batch.seq, i_batch.bank);
+  else
+    $error(
+        "fth_srch_job_check: batch %0d bound to bank %0d out of turn", i_batch.seq, i_batch.bank
+    );
 
   a_write_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_order)
@@ -358,7 +369,10 @@ module fth_srch_job_check
   a_status_failed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_stat_take && !accepted_r[stat_tag] |-> stat_failed_ok)
-  else $error("fth_srch_job_check: failed batch %0d with code %0d or writes", i_stat.seq_tag, i_stat.code);
+  else
+    $error(
+        "fth_srch_job_check: failed batch %0d with code %0d or writes", i_stat.seq_tag, i_stat.code
+    );
 
   a_status_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_take |-> writes_r[stat_tag] == '0)
@@ -366,7 +380,10 @@ module fth_srch_job_check
 
   a_record_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_take |-> record_once)
-  else $error("fth_srch_job_check: record of hypothesis %0d of batch %0d not owed", req_hyp, i_req.job.seq);
+  else
+    $error(
+        "fth_srch_job_check: record of hypothesis %0d of batch %0d not owed", req_hyp, i_req.job.seq
+    );
 
   a_record_form :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) record_take |-> record_form);
@@ -378,24 +395,41 @@ module fth_srch_job_check
   a_status_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_stat_take && accepted_r[stat_tag] |-> stat_done_ok)
-  else $error("fth_srch_job_check: status of batch %0d with records %b of %0d", i_stat.seq_tag,
-              recorded_r[stat_tag], hyps_r[stat_tag]);
+  else
+    $error(
+        "fth_srch_job_check: status of batch %0d with records %b of %0d",
+        i_stat.seq_tag,
+        recorded_r[stat_tag],
+        hyps_r[stat_tag]
+    );
 
   a_dispatch_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) disp_take |-> disp_ok)
-  else $error("fth_srch_job_check: dispatch of hypothesis %0d of slot %0d not owed", i_disp.hyp, i_disp.slot);
+  else
+    $error(
+        "fth_srch_job_check: dispatch of hypothesis %0d of slot %0d not owed",
+        i_disp.hyp,
+        i_disp.slot
+    );
 
   a_frame_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_ok)
   else $error("fth_srch_job_check: a frame holds a hypothesis already resolved");
 
   a_record_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_take |-> !in_engine(req_tag, req_hyp))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_take |-> !in_engine(
+      req_tag, req_hyp
+  ))
   else $error("fth_srch_job_check: record of hypothesis %0d while an engine holds it", req_hyp);
 
   a_status_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_take |-> !batch_in_engine(stat_tag))
-  else $error("fth_srch_job_check: status of batch %0d with a hypothesis in an engine", i_stat.seq_tag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_take |-> !batch_in_engine(
+      stat_tag
+  ))
+  else
+    $error(
+        "fth_srch_job_check: status of batch %0d with a hypothesis in an engine", i_stat.seq_tag
+    );
 `endif
 
 endmodule

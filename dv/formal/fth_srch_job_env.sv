@@ -17,37 +17,37 @@ module fth_srch_job_env
     input logic                   i_srch_abort,
 
     // fth_dma headers, from a reduced choice of fields
-    input logic                                  i_sjob_valid,
-    input logic                                  i_job_axi_err,
-    input logic [                           3:0] i_job_cand_count,
-    input logic                                  i_job_cand_et,
-    input logic [                 MAX_SIZES-1:0] i_job_size_valid,
-    input logic [                 MAX_SIZES-1:0][1:0] i_job_a_pick,
-    input logic [                           1:0] i_job_rnti_valid,
-    input logic [                 MAX_SIZES-1:0][1:0] i_job_rnti_mask,
-    input logic                                  i_job_rnti_equal,
-    input logic [                           5:0] i_job_deadline,
-    input logic                                  i_job_unaligned,
+    input logic                      i_sjob_valid,
+    input logic                      i_job_axi_err,
+    input logic [          3:0]      i_job_cand_count,
+    input logic                      i_job_cand_et,
+    input logic [MAX_SIZES-1:0]      i_job_size_valid,
+    input logic [MAX_SIZES-1:0][1:0] i_job_a_pick,
+    input logic [          1:0]      i_job_rnti_valid,
+    input logic [MAX_SIZES-1:0][1:0] i_job_rnti_mask,
+    input logic                      i_job_rnti_equal,
+    input logic [          5:0]      i_job_deadline,
+    input logic                      i_job_unaligned,
 
     // fth_dma table beats
-    input logic                                   i_scand_valid,
-    input logic [CANDS_PER_BEAT-1:0][    AL_W-1:0] i_cand_al,
+    input logic                                     i_scand_valid,
+    input logic [CANDS_PER_BEAT-1:0][     AL_W-1:0] i_cand_al,
     input logic [CANDS_PER_BEAT-1:0][MAX_SIZES-1:0] i_cand_sizes,
-    input logic                                   i_cand_mem_err,
-    input logic           i_swr_req_ready,
-    input logic           i_swr_data_ready,
-    input logic           i_swr_done_valid,
-    input logic [1:0]     i_swr_done_resp,
-    input logic           i_sstat_ready,
+    input logic                                     i_cand_mem_err,
+    input logic                                     i_swr_req_ready,
+    input logic                                     i_swr_data_ready,
+    input logic                                     i_swr_done_valid,
+    input logic [               1:0]                i_swr_done_resp,
+    input logic                                     i_sstat_ready,
 
     // fth_llr
-    input logic                   i_llr_batch_ready,
-    input logic                   i_llr_cand_valid,
-    input logic [ SLOT_W-1:0]     i_llr_cand_slot,
-    input logic [ CAND_W-1:0]     i_llr_cand_index,
-    input fth_cand_status_e       i_llr_cand_status,
-    input logic                   i_llr_end_valid,
-    input logic [ BANK_W-1:0]     i_llr_end_bank,
+    input logic                          i_llr_batch_ready,
+    input logic                          i_llr_cand_valid,
+    input logic             [SLOT_W-1:0] i_llr_cand_slot,
+    input logic             [CAND_W-1:0] i_llr_cand_index,
+    input fth_cand_status_e              i_llr_cand_status,
+    input logic                          i_llr_end_valid,
+    input logic             [BANK_W-1:0] i_llr_end_bank,
 
     // fth_frz
     input logic                   i_cmp_ready,
@@ -58,7 +58,7 @@ module fth_srch_job_env
     // Engines
     input logic          [NUM_ENGINES-1:0]      i_disp_ready,
     input logic          [NUM_ENGINES-1:0]      i_res_valid,
-    input logic          [NUM_ENGINES-1:0]      i_res_frame,  // frame that answers
+    input logic          [NUM_ENGINES-1:0]      i_res_frame,    // frame that answers
     input fth_hyp_code_e [NUM_ENGINES-1:0]      i_res_code,
     input logic          [NUM_ENGINES-1:0]      i_res_requeue,
     input logic          [NUM_ENGINES-1:0][1:0] i_res_metric,
@@ -67,53 +67,53 @@ module fth_srch_job_env
 );
 
   // SEARCH UNIT
-  logic          [NUM_ENGINES-1:0]                  engine_en;
-  logic          [NUM_ENGINES-1:0]                  disp_ready;
-  logic          [NUM_ENGINES-1:0]                  res_valid;
+  logic [NUM_ENGINES-1:0] engine_en;
+  logic [NUM_ENGINES-1:0] disp_ready;
+  logic [NUM_ENGINES-1:0] res_valid;
 
   assign engine_en  = i_engine_en;
   assign disp_ready = i_disp_ready;
   assign res_valid  = i_res_valid;
 
-  fth_srch_job_t          sjob;
-  fth_cand_beat_t         scand;
+  fth_srch_job_t sjob;
+  fth_cand_beat_t scand;
   logic [NUM_AL-1:0][PM_W-1:0] threshold;
   fth_result_t [NUM_ENGINES-1:0] res_in;
   logic [BATCH_SEQ_W-1:0] headers_r;  // headers taken, the next sequence number
-  logic [  RD_BEAT_W-1:0] beats_owed_r;
-  logic                                             srch_idle;
-  logic          [            1:0]                  open_batches;
-  logic                                             sjob_ready;
-  logic                                             scand_ready;
-  logic                                             swr_req_valid;
-  fth_wr_req_t                                      swr_req;
-  logic                                             swr_data_valid;
-  logic          [ AXI_DATA_W-1:0]                  swr_data;
-  fth_wr_done_t                                     swr_done;
-  logic                                             sstat_valid;
-  fth_status_t                                      sstat;
-  logic                                             llr_batch_valid;
-  fth_llr_batch_t                                   llr_batch;
-  logic                                             llr_close_valid;
-  logic          [     BANK_W-1:0]                  llr_close_bank;
-  logic                                             llr_release_valid;
-  logic          [     BANK_W-1:0]                  llr_release_bank;
-  fth_llr_cand_t                                    llr_cand;
-  logic                                             cmp_valid;
-  fth_compile_req_t                                 cmp;
-  logic          [  HYP_CNT_W-1:0]                  cmp_uses;
-  logic                                             prog_release_valid;
-  logic          [PROG_SLOT_W-1:0]                  prog_release_slot;
-  logic          [  HYP_CNT_W-1:0]                  prog_release_count;
-  logic          [NUM_ENGINES-1:0]                  disp_valid;
-  fth_dispatch_t                                    disp;
-  logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0]  frame_busy;
-  fth_result_t   [NUM_ENGINES-1:0]                  res;
-  logic          [NUM_ENGINES-1:0]                  res_ready;
-  logic                                             flush_valid;
-  logic          [     SLOT_W-1:0]                  flush_slot;
-  logic                                             log_valid;
-  fth_log_word_t                                    log_word;
+  logic [RD_BEAT_W-1:0] beats_owed_r;
+  logic srch_idle;
+  logic [1:0] open_batches;
+  logic sjob_ready;
+  logic scand_ready;
+  logic swr_req_valid;
+  fth_wr_req_t swr_req;
+  logic swr_data_valid;
+  logic [AXI_DATA_W-1:0] swr_data;
+  fth_wr_done_t swr_done;
+  logic sstat_valid;
+  fth_status_t sstat;
+  logic llr_batch_valid;
+  fth_llr_batch_t llr_batch;
+  logic llr_close_valid;
+  logic [BANK_W-1:0] llr_close_bank;
+  logic llr_release_valid;
+  logic [BANK_W-1:0] llr_release_bank;
+  fth_llr_cand_t llr_cand;
+  logic cmp_valid;
+  fth_compile_req_t cmp;
+  logic [HYP_CNT_W-1:0] cmp_uses;
+  logic prog_release_valid;
+  logic [PROG_SLOT_W-1:0] prog_release_slot;
+  logic [HYP_CNT_W-1:0] prog_release_count;
+  logic [NUM_ENGINES-1:0] disp_valid;
+  fth_dispatch_t disp;
+  logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0] frame_busy;
+  fth_result_t [NUM_ENGINES-1:0] res;
+  logic [NUM_ENGINES-1:0] res_ready;
+  logic flush_valid;
+  logic [SLOT_W-1:0] flush_slot;
+  logic log_valid;
+  fth_log_word_t log_word;
 
   assign llr_cand = '{
           bank: BANK_W'(i_llr_cand_slot),
@@ -212,7 +212,7 @@ module fth_srch_job_env
     end
     for (int r = 0; r < MAX_RNTIS; r++) sjob.desc.rnti[r] = RNTI_W'(r + 1);
     if (i_job_rnti_equal) sjob.desc.rnti[1] = sjob.desc.rnti[0];
-    sjob.desc.cand_addr   = i_job_unaligned ? AXI_ADDR_W'(8) : '0;
+    sjob.desc.cand_addr = i_job_unaligned ? AXI_ADDR_W'(8) : '0;
     sjob.desc.result_addr = '0;
     sjob.cand_beats = i_job_axi_err ? RD_BEAT_W'(0) :
         srch_cand_beats(sjob.desc.cand_count, sjob.desc.cand_addr[3:0]);
@@ -240,12 +240,12 @@ module fth_srch_job_env
     end
   end
 
-  logic                   sjob_take;
-  logic                   scand_take;
-  logic                   sjob_wait_r;
-  logic                   scand_wait_r;
-  fth_srch_job_t          sjob_r;
-  fth_cand_beat_t         scand_r;
+  logic           sjob_take;
+  logic           scand_take;
+  logic           sjob_wait_r;
+  logic           scand_wait_r;
+  fth_srch_job_t  sjob_r;
+  fth_cand_beat_t scand_r;
 
   assign sjob_take  = i_sjob_valid & sjob_ready;
   assign scand_take = i_scand_valid & scand_ready;
@@ -275,13 +275,13 @@ module fth_srch_job_env
   // request order with the job reference of the write.
   localparam int unsigned WRQ_W = $clog2(WR_QUEUE + 1);
 
-  logic                                 req_take;
-  logic                                 data_take;
-  logic         [     WR_LEN_W:0]       beats_left_r;
-  fth_job_ref_t                         cur_job_r;
-  fth_job_ref_t [     WR_QUEUE-1:0]     done_job_r;
-  logic         [        WRQ_W-1:0]     done_count_r;
-  logic                                 write_last;
+  logic                        req_take;
+  logic                        data_take;
+  logic         [  WR_LEN_W:0] beats_left_r;
+  fth_job_ref_t                cur_job_r;
+  fth_job_ref_t [WR_QUEUE-1:0] done_job_r;
+  logic         [   WRQ_W-1:0] done_count_r;
+  logic                        write_last;
 
   assign req_take   = swr_req_valid & i_swr_req_ready;
   assign data_take  = swr_data_valid & i_swr_data_ready;
@@ -316,13 +316,13 @@ module fth_srch_job_env
 
   // A bound bank gets at most one event per candidate below its count, then
   // one end event once every candidate has one or the bank was closed.
-  logic [NUM_BANKS-1:0]                              bank_bound_r;
-  logic [NUM_BANKS-1:0]                              bank_closed_r;
-  logic [NUM_BANKS-1:0]                              bank_ended_r;
-  logic [NUM_BANKS-1:0][MAX_CANDS-1:0]               bank_seen_r;
-  logic [NUM_BANKS-1:0][ CAND_CNT_W-1:0]              bank_count_r;
-  logic [NUM_BANKS-1:0][MAX_CANDS-1:0]               bank_owed;
-  logic                                              batch_take;
+  logic [NUM_BANKS-1:0]                 bank_bound_r;
+  logic [NUM_BANKS-1:0]                 bank_closed_r;
+  logic [NUM_BANKS-1:0]                 bank_ended_r;
+  logic [NUM_BANKS-1:0][ MAX_CANDS-1:0] bank_seen_r;
+  logic [NUM_BANKS-1:0][CAND_CNT_W-1:0] bank_count_r;
+  logic [NUM_BANKS-1:0][ MAX_CANDS-1:0] bank_owed;
+  logic                                 batch_take;
 
   assign batch_take = llr_batch_valid & i_llr_batch_ready;
 
@@ -366,12 +366,12 @@ module fth_srch_job_env
   // ENGINES
   // Two frames per engine. A dispatch takes the lowest free frame, and a
   // result names a busy frame and frees it, a requeue included.
-  logic         [NUM_ENGINES-1:0][NUM_FRAMES-1:0]             frame_busy_r;
-  logic         [NUM_ENGINES-1:0][NUM_FRAMES-1:0][SLOT_W-1:0] frame_slot_r;
-  logic         [NUM_ENGINES-1:0][NUM_FRAMES-1:0][ HYP_W-1:0] frame_hyp_r;
-  logic         [NUM_ENGINES-1:0]                             res_wait_r;
-  fth_result_t  [NUM_ENGINES-1:0]                             res_r;
-  logic         [NUM_ENGINES-1:0]                             res_frame_r;
+  logic        [NUM_ENGINES-1:0][NUM_FRAMES-1:0]             frame_busy_r;
+  logic        [NUM_ENGINES-1:0][NUM_FRAMES-1:0][SLOT_W-1:0] frame_slot_r;
+  logic        [NUM_ENGINES-1:0][NUM_FRAMES-1:0][ HYP_W-1:0] frame_hyp_r;
+  logic        [NUM_ENGINES-1:0]                             res_wait_r;
+  fth_result_t [NUM_ENGINES-1:0]                             res_r;
+  logic        [NUM_ENGINES-1:0]                             res_frame_r;
 
   assign frame_busy = frame_busy_r;
 
@@ -419,32 +419,32 @@ module fth_srch_job_env
   fth_srch_job_check #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_check (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_sjob_take       (sjob_take),
-      .i_sjob            (sjob),
-      .i_scand_take      (scand_take),
-      .i_scand           (scand),
-      .i_accept          (u_srch.stage_take),
-      .i_accept_seq      (u_srch.stage.seq),
-      .i_accept_slot     (u_srch.alloc_slot),
-      .i_batch_take      (batch_take),
-      .i_batch           (llr_batch),
-      .i_bank_bound      (bank_bound_r),
-      .i_req_take        (req_take),
-      .i_req             (swr_req),
-      .i_data_take       (data_take),
-      .i_done_valid      (i_swr_done_valid),
-      .i_done_job        (swr_done.job),
-      .i_disp_valid      (disp_valid),
-      .i_disp_ready      (disp_ready),
-      .i_disp            (disp),
-      .i_requeue_take    (res_valid & res_ready & i_res_requeue),
-      .i_res_frame       (i_res_frame),
-      .i_frame_busy      (frame_busy_r),
-      .i_frame_hyp       (frame_hyp_r),
-      .i_stat_take       (sstat_valid & i_sstat_ready),
-      .i_stat            (sstat)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sjob_take   (sjob_take),
+      .i_sjob        (sjob),
+      .i_scand_take  (scand_take),
+      .i_scand       (scand),
+      .i_accept      (u_srch.stage_take),
+      .i_accept_seq  (u_srch.stage.seq),
+      .i_accept_slot (u_srch.alloc_slot),
+      .i_batch_take  (batch_take),
+      .i_batch       (llr_batch),
+      .i_bank_bound  (bank_bound_r),
+      .i_req_take    (req_take),
+      .i_req         (swr_req),
+      .i_data_take   (data_take),
+      .i_done_valid  (i_swr_done_valid),
+      .i_done_job    (swr_done.job),
+      .i_disp_valid  (disp_valid),
+      .i_disp_ready  (disp_ready),
+      .i_disp        (disp),
+      .i_requeue_take(res_valid & res_ready & i_res_requeue),
+      .i_res_frame   (i_res_frame),
+      .i_frame_busy  (frame_busy_r),
+      .i_frame_hyp   (frame_hyp_r),
+      .i_stat_take   (sstat_valid & i_sstat_ready),
+      .i_stat        (sstat)
   );
 
   // INPUT RULES
@@ -457,7 +457,7 @@ module fth_srch_job_env
   logic engine_legal;
 
   // Table beats follow their header, as many as it announces.
-  assign sjob_legal  = !i_sjob_valid || beats_owed_r == '0;
+  assign sjob_legal = !i_sjob_valid || beats_owed_r == '0;
   assign scand_legal = !i_scand_valid || (beats_owed_r != '0 && !sjob_take);
   assign held_legal = (!sjob_wait_r || (i_sjob_valid && sjob == sjob_r)) &&
       (!scand_wait_r || (i_scand_valid && scand == scand_r));
@@ -470,7 +470,8 @@ module fth_srch_job_env
       if (!bank_bound_r[i_llr_cand_slot] || bank_ended_r[i_llr_cand_slot]) llr_legal = 1'b0;
       if (i_llr_cand_index >= CAND_W'(MAX_CANDS)) llr_legal = 1'b0;
       else if (!bank_owed[i_llr_cand_slot][i_llr_cand_index[CAND_SEL_W-1:0]] ||
-               bank_seen_r[i_llr_cand_slot][i_llr_cand_index[CAND_SEL_W-1:0]]) llr_legal = 1'b0;
+               bank_seen_r[i_llr_cand_slot][i_llr_cand_index[CAND_SEL_W-1:0]])
+        llr_legal = 1'b0;
       if (i_llr_cand_status > CAND_MEM_ERROR) llr_legal = 1'b0;
     end
     if (i_llr_end_valid) begin
@@ -490,7 +491,8 @@ module fth_srch_job_env
       if (res_valid[e] && !frame_busy_r[e][i_res_frame[e]]) engine_legal = 1'b0;
       if (res_valid[e] && i_res_code[e] > HYP_PROG_ERROR) engine_legal = 1'b0;
       if (res_wait_r[e] && !(res_valid[e] && res_in[e] == res_r[e] &&
-                             i_res_frame[e] == res_frame_r[e])) engine_legal = 1'b0;
+                             i_res_frame[e] == res_frame_r[e]))
+        engine_legal = 1'b0;
     end
   end
 

@@ -9,49 +9,49 @@ module tb_srch_job;
   localparam int unsigned CYCLES = 200_000;
   localparam int unsigned DRAIN_CYCLES = 20_000;
 
-  logic                                              clk;
-  logic                                              rst_n;
-  logic             [NUM_ENGINES-1:0]                engine_en;
-  logic             [NUM_ENGINES-1:0]                engine_quar;
-  logic                                              srch_abort;
-  logic                                              sjob_valid;
-  logic                                              job_axi_err;
-  logic             [            3:0]                job_cand_count;
-  logic                                              job_cand_et;
-  logic             [  MAX_SIZES-1:0]                job_size_valid;
-  logic             [  MAX_SIZES-1:0][          1:0] job_a_pick;
-  logic             [            1:0]                job_rnti_valid;
-  logic             [  MAX_SIZES-1:0][          1:0] job_rnti_mask;
-  logic                                              job_rnti_equal;
-  logic             [            5:0]                job_deadline;
-  logic                                              job_unaligned;
-  logic                                              scand_valid;
-  logic             [CANDS_PER_BEAT-1:0][  AL_W-1:0] cand_al;
+  logic                                                 clk;
+  logic                                                 rst_n;
+  logic             [   NUM_ENGINES-1:0]                engine_en;
+  logic             [   NUM_ENGINES-1:0]                engine_quar;
+  logic                                                 srch_abort;
+  logic                                                 sjob_valid;
+  logic                                                 job_axi_err;
+  logic             [               3:0]                job_cand_count;
+  logic                                                 job_cand_et;
+  logic             [     MAX_SIZES-1:0]                job_size_valid;
+  logic             [     MAX_SIZES-1:0][          1:0] job_a_pick;
+  logic             [               1:0]                job_rnti_valid;
+  logic             [     MAX_SIZES-1:0][          1:0] job_rnti_mask;
+  logic                                                 job_rnti_equal;
+  logic             [               5:0]                job_deadline;
+  logic                                                 job_unaligned;
+  logic                                                 scand_valid;
+  logic             [CANDS_PER_BEAT-1:0][     AL_W-1:0] cand_al;
   logic             [CANDS_PER_BEAT-1:0][MAX_SIZES-1:0] cand_sizes;
-  logic                                              cand_mem_err;
-  logic                                              swr_req_ready;
-  logic                                              swr_data_ready;
-  logic                                              swr_done_valid;
-  logic             [            1:0]                swr_done_resp;
-  logic                                              sstat_ready;
-  logic                                              llr_batch_ready;
-  logic                                              llr_cand_valid;
-  logic             [     SLOT_W-1:0]                llr_cand_slot;
-  logic             [     CAND_W-1:0]                llr_cand_index;
-  fth_cand_status_e                                  llr_cand_status;
-  logic                                              llr_end_valid;
-  logic             [     BANK_W-1:0]                llr_end_bank;
-  logic                                              cmp_ready;
-  logic                                              cmp_done_valid;
-  logic             [PROG_SLOT_W-1:0]                cmp_slot;
-  logic                                              cmp_err;
-  logic             [NUM_ENGINES-1:0]                disp_ready;
-  logic             [NUM_ENGINES-1:0]                res_valid;
-  logic             [NUM_ENGINES-1:0]                res_frame;
-  fth_hyp_code_e    [NUM_ENGINES-1:0]                res_code;
-  logic             [NUM_ENGINES-1:0]                res_requeue;
-  logic             [NUM_ENGINES-1:0][          1:0] res_metric;
-  logic                                              log_ready;
+  logic                                                 cand_mem_err;
+  logic                                                 swr_req_ready;
+  logic                                                 swr_data_ready;
+  logic                                                 swr_done_valid;
+  logic             [               1:0]                swr_done_resp;
+  logic                                                 sstat_ready;
+  logic                                                 llr_batch_ready;
+  logic                                                 llr_cand_valid;
+  logic             [        SLOT_W-1:0]                llr_cand_slot;
+  logic             [        CAND_W-1:0]                llr_cand_index;
+  fth_cand_status_e                                     llr_cand_status;
+  logic                                                 llr_end_valid;
+  logic             [        BANK_W-1:0]                llr_end_bank;
+  logic                                                 cmp_ready;
+  logic                                                 cmp_done_valid;
+  logic             [   PROG_SLOT_W-1:0]                cmp_slot;
+  logic                                                 cmp_err;
+  logic             [   NUM_ENGINES-1:0]                disp_ready;
+  logic             [   NUM_ENGINES-1:0]                res_valid;
+  logic             [   NUM_ENGINES-1:0]                res_frame;
+  fth_hyp_code_e    [   NUM_ENGINES-1:0]                res_code;
+  logic             [   NUM_ENGINES-1:0]                res_requeue;
+  logic             [   NUM_ENGINES-1:0][          1:0] res_metric;
+  logic                                                 log_ready;
 
   always #1 clk = ~clk;
 
@@ -191,14 +191,14 @@ module tb_srch_job;
     end
 
     // Write engine
-    swr_req_ready  = ($urandom % 2 == 0) && u_env.done_count_r < 2'(u_env.WR_QUEUE);
-    swr_data_ready = ($urandom % 3 != 0);
-    swr_done_valid = u_env.done_count_r != '0 && ($urandom % 3 == 0);
-    swr_done_resp  = ($urandom % 40 == 0) ? AXI_SLVERR : AXI_OKAY;
-    sstat_ready    = ($urandom % 4 != 0);
+    swr_req_ready   = ($urandom % 2 == 0) && u_env.done_count_r < 2'(u_env.WR_QUEUE);
+    swr_data_ready  = ($urandom % 3 != 0);
+    swr_done_valid  = u_env.done_count_r != '0 && ($urandom % 3 == 0);
+    swr_done_resp   = ($urandom % 40 == 0) ? AXI_SLVERR : AXI_OKAY;
+    sstat_ready     = ($urandom % 4 != 0);
     // fth_srch_accept changes a waiting table-error entry when another batch
     // fails (a_log_held), so that entry is taken at once unless +log_stall.
-    log_ready      = ($urandom % 5 != 0) || (!log_stall && u_env.u_srch.acc_log_valid);
+    log_ready       = ($urandom % 5 != 0) || (!log_stall && u_env.u_srch.acc_log_valid);
 
     // fth_llr: events of bound banks, then the end event
     llr_batch_ready = ($urandom % 5 != 0);
@@ -214,8 +214,8 @@ module tb_srch_job;
       if (owed != '0 && $urandom % 3 == 0) begin
         int pick;
         do pick = $urandom % MAX_CANDS; while (!owed[pick]);
-        llr_cand_valid  = 1'b1;
-        llr_cand_index  = CAND_W'(pick);
+        llr_cand_valid = 1'b1;
+        llr_cand_index = CAND_W'(pick);
         llr_cand_status = ($urandom % 12 == 0) ? (($urandom % 3 == 0) ? CAND_MEM_ERROR : CAND_LLR_ERROR) :
             CAND_OK;
       end else if ((owed == '0 || u_env.bank_closed_r[llr_cand_slot]) && $urandom % 4 == 0) begin
@@ -231,7 +231,8 @@ module tb_srch_job;
 
     // Engines; a flushed frame ends quickly with HYP_ABORTED
     if ($urandom % 2_000 == 0) engine_en = NUM_ENGINES'($urandom) | NUM_ENGINES'(1);
-    if ($urandom % 3_000 == 0) engine_quar = ($urandom % 2 == 0) ? NUM_ENGINES'(1 << ($urandom % NUM_ENGINES)) : '0;
+    if ($urandom % 3_000 == 0)
+      engine_quar = ($urandom % 2 == 0) ? NUM_ENGINES'(1 << ($urandom % NUM_ENGINES)) : '0;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       disp_ready[e] = !(&u_env.frame_busy_r[e]) && ($urandom % 10 != 0);
       if (!u_env.res_wait_r[e]) begin
@@ -303,7 +304,7 @@ module tb_srch_job;
     end
 
     // Drain: every open batch must post its status
-    quiet   = 1'b1;
+    quiet = 1'b1;
     drained = 0;
     engine_en = '1;
     engine_quar = '0;
@@ -314,8 +315,9 @@ module tb_srch_job;
       drained++;
     end
 
-    $display("tb_srch_job: %0d statuses, %0d of batches that took a slot, %0d aborted, %0d deadline",
-             statuses, slot_statuses, aborted, deadlines);
+    $display(
+        "tb_srch_job: %0d statuses, %0d of batches that took a slot, %0d aborted, %0d deadline",
+        statuses, slot_statuses, aborted, deadlines);
     $display("tb_srch_job: %0d dispatches, %0d records, %0d requeues, %0d flushes, %0d LLR errors",
              dispatches, records, requeues, flushes, llr_errors);
     $display("tb_srch_job: %0d resets, drained in %0d cycles", resets, drained);
