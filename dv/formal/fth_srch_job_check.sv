@@ -243,7 +243,7 @@ module fth_srch_job_check
       (open_r[req_tag] && seq_r[req_tag] == i_req.job.seq && accepted_r[req_tag] &&
        !summary_r[req_tag] && recorded_r[req_tag] == all_hyps(
       hyps_r[req_tag]
-  ) && !batch_in_engine(
+  ) && writes_r[req_tag] == '0 && !batch_in_engine(
       req_tag
   ));
 
