@@ -224,7 +224,7 @@ synth:
 # as SVA in tb_srch_job. The index selects in fth_srch are wider than the
 # reduced hypothesis and candidate arrays, so WIDTHTRUNC is waived for this
 # build alone.
-FORMAL_SRCH_TASKS := status record engine cover
+FORMAL_SRCH_TASKS := intake record complete engine cover
 FORMAL_SRCH_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv rtl/pkg/fth_if_pkg.sv \
 	rtl/llr/fth_llr_pkg.sv rtl/srch/fth_srch_pkg.sv rtl/top/fth_dma_fifo.sv \
 	rtl/srch/fth_srch_accept.sv rtl/srch/fth_srch_prog.sv rtl/srch/fth_srch_slot.sv \
