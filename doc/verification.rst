@@ -1858,7 +1858,52 @@ holds, and seeds 2 to 4 pass as well. The run takes under 5 seconds.
 Planted faults
 ^^^^^^^^^^^^^^
 
-FAULTS_PLACEHOLDER
+We applied each fault below to a copy of the RTL. ``tb_srch_job`` ran at seed
+1, and the column gives its first failure, an RTL assertion where one fires
+before the checker. Run on past the first error, every killed fault also
+fails properties of ``fth_srch_job_check`` except F3, which fails the drain
+instead. The bounded check ran all four groups together to 14 steps (task
+``all``), only for the faults that can show within that depth, and F1 and F2
+to show that it misses them. A bounded check stops at its first failing step.
+
+===  ===============  ======================================  =======================  ======================
+id   file             fault                                   bounded check            simulation
+===  ===============  ======================================  =======================  ======================
+F1   fth_srch_slot    a hypothesis taken by an engine in the  none in 12 steps         none
+                      cycle it is dropped stays dropped       (stopped at 400 s)
+F2   fth_srch_slot    the status is offered without waiting   none in 12 steps         a_status_open
+                      for the write responses                 (stopped at 400 s)
+F3   fth_srch_slot    a requeued hypothesis is not made       not run                  a_requeue_pending,
+                      pending again                                                    then the drain
+F4   fth_srch_slot    a batch counts as resolved one          a_summary_once, step 10  a_every_record
+                      hypothesis early
+F5   fth_srch_rec     a requeue result is also written as     not run                  a_nothing_running\_
+                      a record                                                         at_summary
+F6   fth_srch_accept  a legal batch also gets a failed-batch  a_status_complete,       a_status_complete
+                      status                                  step 6
+F7   fth_srch_disp    a dispatch is offered whether or not    not run                  none
+                      its hypothesis still pends
+F8   fth_srch_slot    the status is offered again while the   not run                  a_status_written
+                      slot drains
+F9   fth_srch         a failed-batch status leaves its queue  a_status_failed,         a_no_underflow
+                      whether or not it is taken              a_status_open, step 6
+F10  fth_srch_slot    the summary is asked for before the     a_summary_once, step 13  a_summary_once
+                      record responses                        (complete group)
+===  ===============  ======================================  =======================  ======================
+
+F10 survived the first run of both. ``a_summary_once`` then gained the
+condition that every write of the batch has its response, which the design
+notes state ("Slots"), and the fault now fails it in both.
+
+F1 and F7 survive, and we believe that they cannot change behaviour, but we
+did not prove them equivalent. Both remove a guard against a hypothesis that
+stops pending in the cycle of its dispatch. A hypothesis stops pending only
+by dispatch, by an abort, by an LLR error event or by a sibling's detection.
+Dispatch is withdrawn while its slot is stopped, which covers the abort and
+the two cycles of a skip, and a hypothesis is ready only after its
+candidate's CAND_OK event, after which fth_llr sends no other event for that
+candidate. A requeued hypothesis is not ready before its compile answers.
+
 
 Findings
 ^^^^^^^^
