@@ -1866,9 +1866,9 @@ instead. The bounded check ran all four groups together to 14 steps (task
 ``all``), only for the faults that can show within that depth, and F1 and F2
 to show that it misses them. A bounded check stops at its first failing step.
 
-===  ===============  ======================================  =======================  ======================
+===  ===============  ======================================  =======================  ============================
 id   file             fault                                   bounded check            simulation
-===  ===============  ======================================  =======================  ======================
+===  ===============  ======================================  =======================  ============================
 F1   fth_srch_slot    a hypothesis taken by an engine in the  none in 12 steps         none
                       cycle it is dropped stays dropped       (stopped at 400 s)
 F2   fth_srch_slot    the status is offered without waiting   none in 12 steps         a_status_open
@@ -1877,8 +1877,8 @@ F3   fth_srch_slot    a requeued hypothesis is not made       not run           
                       pending again                                                    then the drain
 F4   fth_srch_slot    a batch counts as resolved one          a_summary_once, step 10  a_every_record
                       hypothesis early
-F5   fth_srch_rec     a requeue result is also written as     not run                  a_nothing_running\_
-                      a record                                                         at_summary
+F5   fth_srch_rec     a requeue result is also written as     not run                  a_nothing_running_at_summary
+                      a record
 F6   fth_srch_accept  a legal batch also gets a failed-batch  a_status_complete,       a_status_complete
                       status                                  step 6
 F7   fth_srch_disp    a dispatch is offered whether or not    not run                  none
@@ -1889,7 +1889,7 @@ F9   fth_srch         a failed-batch status leaves its queue  a_status_failed,  
                       whether or not it is taken              a_status_open, step 6
 F10  fth_srch_slot    the summary is asked for before the     a_summary_once, step 13  a_summary_once
                       record responses                        (complete group)
-===  ===============  ======================================  =======================  ======================
+===  ===============  ======================================  =======================  ============================
 
 F10 survived the first run of both. ``a_summary_once`` then gained the
 condition that every write of the batch has its response, which the design
