@@ -1704,10 +1704,10 @@ proof. Its depth (14 steps from reset, 12 for the intake group) reaches the
 first records and dispatches of a batch but no complete legal batch, which
 needs about 21 steps on its shortest path (an abort right after expansion).
 The whole lifetime of a batch, requeues and flushes included, is checked
-only by the testbench. A 1-step induction does not close without invariants
-that tie the slot, dispatch and record pipelines to the checker, and PDR
-(``abc pdr``) did not converge in 15 minutes on either the whole group or the
-intake group, so neither is part of ``make formal``.
+only by the testbench. PDR (``abc pdr``) ran for up to 12 minutes on the
+intake and record groups without deciding them, so it is not part of
+``make formal``. We did not try k-induction, which would need invariants that
+tie the slot, dispatch and record pipelines to the checker.
 
 Harness
 ^^^^^^^
