@@ -1831,7 +1831,10 @@ Depth and run time
 
 The groups run as bounded checks with ``abc bmc3``: intake to 12 steps,
 record, complete and engine to 14. The solver time about doubles with each
-step beyond 10, so deeper checks do not fit the limit of 300 seconds. The
+step beyond 10, so deeper checks do not fit the limit of 300 seconds. In
+``make formal`` the four groups took 38, 24, 28 and 24 seconds and the cover
+task 27 seconds, on a machine that other jobs loaded to about 15, and the
+intake group took 156 seconds under heavier load. The
 cover task (``smtbmc``, 14 steps) reaches a failed batch's status at step 4,
 a batch taking its slot at step 5, a second batch taking a slot while the
 first is open at step 8, the first record at step 10 and the first dispatch
@@ -1849,10 +1852,10 @@ redrawn every 5,000 cycles, with resets at random. The testbench fails if
 no accepted batch, abort, deadline, requeue, flush or LLR error is seen, or
 if a batch still owes its status after the drain.
 
-At seed 1 there are 17,845 statuses, 2,992 of them of batches that took a
-slot, with 278 JOB_ABORTED and 386 JOB_DEADLINE. There are 3,930 dispatches,
-4,062 records, 526 requeue results, 729 flushes and 458 LLR or memory error
-events, across 6 resets, and the drain ends after 67 cycles. Every property
+At seed 1 there are 16,546 statuses, 2,849 of them of batches that took a
+slot, with 377 JOB_ABORTED and 404 JOB_DEADLINE. There are 3,596 dispatches,
+3,835 records, 512 requeue results, 854 flushes and 430 LLR or memory error
+events, across 4 resets, and the drain ends after 87 cycles. Every property
 holds, and seeds 2 to 4 pass as well. The run takes under 5 seconds.
 
 Planted faults
