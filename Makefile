@@ -244,7 +244,7 @@ test-srch_job_log:
 	$(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_srch_job \
 	  --timescale 1ns/1ps -Wno-WIDTHTRUNC +define+FTH_SRCH_PROOF_SIZE -CFLAGS -O1 \
 	  --Mdir $(BUILD)/formal/sva_tb_srch_job_log -o tb_srch_job $(FORMAL_SRCH_SVA)
-	$(BUILD)/formal/sva_tb_srch_job_log/tb_srch_job +seed=1 +log_stall | tee $(BUILD)/formal/tb_srch_job_log.log
+	$(BUILD)/formal/sva_tb_srch_job_log/tb_srch_job +seed=2 +log_stall | tee $(BUILD)/formal/tb_srch_job_log.log
 	grep -qx PASS $(BUILD)/formal/tb_srch_job_log.log && ! grep -q "%Error" $(BUILD)/formal/tb_srch_job_log.log
 
 formal-srch:

@@ -1912,7 +1912,9 @@ Findings
 ^^^^^^^^
 
 With the error log port stalled at random, ``a_log_held`` of ``fth_srch``
-fails at seed 1 of ``tb_srch_job +log_stall`` (cycle 113,441). A table
+fails in ``tb_srch_job +log_stall`` at seed 2, after about 146,000 cycles.
+Seeds 4, 6, 8 and 10 fail the same way, and the other seeds from 1 to 12
+pass. A table
 memory error makes ``fth_srch_accept`` offer a LOG_ECC entry, and while it
 waits for the log, a later batch that fails validation passes its decision
 and overwrites the sequence number of the waiting entry, so the log names
