@@ -1701,8 +1701,9 @@ properties in a SymbiYosys harness and in a random Verilator testbench.
 
 Unlike the two proofs above, the SymbiYosys part is a bounded check, not a
 proof. Its depth (14 steps from reset, 12 for the intake group) reaches the
-first records and dispatches of a batch but no complete legal batch, which
-needs about 21 steps on its shortest path (an abort right after expansion).
+first records and dispatches of a batch but no complete legal batch. By our
+count from the RTL, the shortest path to such a status (an abort right after
+expansion) takes about 21 steps.
 The whole lifetime of a batch, requeues and flushes included, is checked
 only by the testbench. PDR (``abc pdr``) ran for up to 12 minutes on the
 intake and record groups without deciding them, so it is not part of
@@ -1775,8 +1776,9 @@ a_record_once      record    a record is written only for a hypothesis below
                              summary and at most once
 a_record_form      record    a record is one request of two beats
 a_summary_once     complete  the summary is written once, after every
-                             hypothesis has its record and with no hypothesis
-                             of the batch in an engine
+                             hypothesis has its record and every record write
+                             its response, with no hypothesis of the batch in
+                             an engine
 a_status_complete  complete  a batch that took a slot posts after its summary
                              and with every hypothesis recorded
 a_status_written   complete  the status follows the response of every record
