@@ -1823,9 +1823,11 @@ Left out of the harness:
 - A flushed frame is not forced to end. In the testbench the engines end the
   frames of a flushed slot with HYP_ABORTED within a few cycles, as fth_pe
   does within 64.
-- The harness restricts the header fields to a few choices of A, two RNTIs,
-  deadlines below 64 and one unaligned address, which cover both sides of
-  every legality rule but not every value.
+- The harness restricts the header fields to A of 12, 40, 140 or 141, two
+  RNTIs, deadlines below 64, up to 15 candidates and an unaligned CAND_ADDR
+  as the only address fault. The legality rules are met and broken, except
+  A below 12, a candidate count above the proof size and an unaligned
+  RESULT_ADDR, which are never offered.
 - At most two hypotheses per batch and two engines are checked.
 
 Depth and run time
