@@ -1828,7 +1828,8 @@ Left out of the harness:
   as the only address fault. The legality rules are met and broken, except
   A below 12, a candidate count above the proof size and an unaligned
   RESULT_ADDR, which are never offered.
-- At most two hypotheses per batch and two engines are checked.
+- At most two hypotheses per batch and two engines are checked, and
+  ``CMP_HOLDOFF`` is 2 instead of 64, so a refused compile is retried sooner.
 
 Depth and run time
 ^^^^^^^^^^^^^^^^^^
