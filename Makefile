@@ -53,6 +53,8 @@ BUILDS := fth_ram_sp:rtl/fth_mem.f \
 PROOF_BUILDS := fth_path:rtl/fth_path_crc.f:proof \
                 fth_crc:rtl/fth_path_crc.f:proof \
                 fth_pe:rtl/fth_engine.f:proof
+# Builds with parameter overrides, top:file list::name=value[,name=value]
+PARAM_BUILDS := fth_top:rtl/fth_top.f::NUM_ENGINES=1
 
 .PHONY: all lint test elab vectors cycles mutants mutants-draw formal test-coverage clean
 
@@ -61,14 +63,15 @@ all: lint test elab
 # LINT
 lint:
 	@mkdir -p $(BUILD)/lint
-	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS); do IFS=: read -r top list size <<< "$$b"; \
-	  name=$$top$${size:+_$$size}; defines=$${size:+-DFTH_PROOF_SIZE}; \
+	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS) $(PARAM_BUILDS); do IFS=: read -r top list size params <<< "$$b"; \
+	  name=$$top$${size:+_$$size}$${params:+_$${params//,/_}}; defines=$${size:+-DFTH_PROOF_SIZE}; \
+	  vparams=; sparams=; for p in $${params//,/ }; do vparams+=" -G$$p"; sparams+=" -G $$p"; done; \
 	  if [ ! -f $$list ]; then echo "lint: $$name: missing $$list"; fail=1; continue; fi; \
-	  if $(VERILATOR) --lint-only -Wall -Wno-MULTITOP $$defines --top-module $$top -f dv/lint/verilator.vlt.f \
+	  if $(VERILATOR) --lint-only -Wall -Wno-MULTITOP $$defines $$vparams --top-module $$top -f dv/lint/verilator.vlt.f \
 	       -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.verilator.log 2>&1; \
 	  then echo "lint: $$name: verilator clean"; \
 	  else echo "lint: $$name: verilator FAILED"; cat $(BUILD)/lint/$$name.verilator.log; fail=1; fi; \
-	  if $(SLANG) --quiet -Werror $$defines --top $$top -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.slang.log 2>&1; \
+	  if $(SLANG) --quiet -Werror $$defines $$sparams --top $$top -f $$list -f rtl/fth_mem_sim.f > $(BUILD)/lint/$$name.slang.log 2>&1; \
 	  then echo "lint: $$name: slang clean"; \
 	  else echo "lint: $$name: slang FAILED"; cat $(BUILD)/lint/$$name.slang.log; fail=1; fi; \
 	done; exit $$fail
@@ -112,9 +115,10 @@ run-%:
 elab:
 	@mkdir -p $(BUILD)/elab
 	@test -d $(FLOW_HOME)/platforms/asap7/lib/NLDM || { echo "elab: ASAP7 platform not found at $(FLOW_HOME)"; exit 1; }
-	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS); do IFS=: read -r top list size <<< "$$b"; \
-	  name=$$top$${size:+_$$size}; \
-	  if TOP=$$top LIST=$$list DEFINES="$${size:+-D FTH_PROOF_SIZE}" LIBDIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
+	@fail=0; for b in $(BUILDS) $(PROOF_BUILDS) $(PARAM_BUILDS); do IFS=: read -r top list size params <<< "$$b"; \
+	  name=$$top$${size:+_$$size}$${params:+_$${params//,/_}}; \
+	  sparams=; for p in $${params//,/ }; do sparams+=" -G $$p"; done; \
+	  if TOP=$$top LIST=$$list DEFINES="$${size:+-D FTH_PROOF_SIZE}$$sparams" LIBDIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM \
 	       $(YOSYS) -q -c syn/elab.tcl > $(BUILD)/elab/$$name.log 2>&1; \
 	  then echo "elab: $$name: clean"; \
 	  else echo "elab: $$name: FAILED"; tail -n 40 $(BUILD)/elab/$$name.log; fail=1; fi; \
@@ -257,3 +261,56 @@ mutants-ci:
 .PHONY: synth
 synth:
 	bash syn/synth.sh $(BUILD)/synth $(DESIGN)
+
+# FORMAL: SEARCH SIDE
+# Job accounting of fth_srch at the search proof size of fth_pkg
+# (FTH_SRCH_PROOF_SIZE). The sby tasks run first, then the same checker runs
+# as SVA in tb_srch_job. The index selects in fth_srch are wider than the
+# reduced hypothesis and candidate arrays, so WIDTHTRUNC is waived for this
+# build alone.
+FORMAL_SRCH_TASKS := intake record complete engine cover
+FORMAL_SRCH_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv rtl/pkg/fth_if_pkg.sv \
+	rtl/llr/fth_llr_pkg.sv rtl/srch/fth_srch_pkg.sv rtl/top/fth_dma_fifo.sv \
+	rtl/srch/fth_srch_accept.sv rtl/srch/fth_srch_prog.sv rtl/srch/fth_srch_slot.sv \
+	rtl/srch/fth_srch_disp.sv rtl/srch/fth_srch_dil.sv rtl/srch/fth_srch_rank.sv \
+	rtl/srch/fth_srch_rec.sv rtl/srch/fth_srch_sum.sv rtl/srch/fth_srch.sv \
+	dv/formal/fth_srch_job_check.sv dv/formal/fth_srch_job_env.sv dv/formal/tb_srch_job.sv
+
+.PHONY: formal-srch test-srch_job_log
+formal: formal-srch
+
+# The same testbench with the error log port stalled at random. It fails on
+# a_log_held of fth_srch (README, known issues).
+KNOWN_FAIL += srch_job_log
+
+test-srch_job_log:
+	@mkdir -p $(BUILD)/formal
+	$(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_srch_job \
+	  --timescale 1ns/1ps -Wno-WIDTHTRUNC +define+FTH_SRCH_PROOF_SIZE -CFLAGS -O1 \
+	  --Mdir $(BUILD)/formal/sva_tb_srch_job_log -o tb_srch_job $(FORMAL_SRCH_SVA)
+	$(BUILD)/formal/sva_tb_srch_job_log/tb_srch_job +seed=2 +log_stall | tee $(BUILD)/formal/tb_srch_job_log.log
+	grep -qx PASS $(BUILD)/formal/tb_srch_job_log.log && ! grep -q "%Error" $(BUILD)/formal/tb_srch_job_log.log
+
+formal-srch:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for t in $(FORMAL_SRCH_TASKS); do \
+	  dir=$(BUILD)/formal/srch_$$t; rm -rf $$dir; \
+	  timeout 300 sby -f -d $$dir dv/formal/srch.sby $$t > $$dir.log 2>&1; \
+	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	  if [ "$$status" = PASS ]; then echo "formal: srch_$$t: PASS"; \
+	  else echo "formal: srch_$$t: FAILED ($${status:-no status})"; \
+	    grep -E "summary|ERROR" $$dir/logfile.txt 2>/dev/null | tail -n 20; fail=1; fi; \
+	done; \
+	if ! $(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_srch_job \
+	  --timescale 1ns/1ps -Wno-WIDTHTRUNC +define+FTH_SRCH_PROOF_SIZE -CFLAGS -O1 \
+	  --Mdir $(BUILD)/formal/sva_tb_srch_job -o tb_srch_job $(FORMAL_SRCH_SVA) \
+	  > $(BUILD)/formal/tb_srch_job_build.log 2>&1; then \
+	  echo "formal: tb_srch_job: SVA build FAILED"; tail -n 30 $(BUILD)/formal/tb_srch_job_build.log; exit 1; fi; \
+	$(BUILD)/formal/sva_tb_srch_job/tb_srch_job +seed=1 > $(BUILD)/formal/tb_srch_job.log 2>&1; rc=$$?; \
+	grep "^tb_srch_job:" $(BUILD)/formal/tb_srch_job.log; \
+	if [ $$rc -eq 0 ] && grep -qx PASS $(BUILD)/formal/tb_srch_job.log && \
+	  ! grep -q "%Error" $(BUILD)/formal/tb_srch_job.log; \
+	then echo "formal: tb_srch_job: SVA run passed"; \
+	else echo "formal: tb_srch_job: SVA run FAILED"; grep -m 10 "%Error" $(BUILD)/formal/tb_srch_job.log; \
+	  tail -n 5 $(BUILD)/formal/tb_srch_job.log; fail=1; fi; \
+	[ $$fail -eq 0 ]

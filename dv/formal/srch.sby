@@ -1,0 +1,71 @@
+[tasks]
+intake
+record
+complete
+engine
+cover
+all
+
+[options]
+~cover: mode bmc
+intake: depth 12
+record: depth 14
+complete: depth 14
+engine: depth 14
+all: depth 14
+cover: mode cover
+cover: depth 14
+
+[engines]
+~cover: abc bmc3
+cover: smtbmc yices
+
+[script]
+intake: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+record: read_slang -D FTH_SRCH_RECORD -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+complete: read_slang -D FTH_SRCH_COMPLETE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+engine: read_slang -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+all: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+cover: read_slang -D FTH_SRCH_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+prep -top fth_srch_job_env
+cutpoint w:u_srch.u_rec.u_dil.o_* w:u_srch.g_slot*.u_rank.o_* w:u_srch.g_slot*.u_slot.u_prog.o_*
+cutpoint w:u_srch.g_slot*.u_slot.cycles_r w:u_srch.u_accept.cycles_r
+opt_clean
+
+[files]
+rtl/pkg/fth_pkg.sv
+rtl/pkg/fth_tables_pkg.sv
+rtl/pkg/fth_if_pkg.sv
+rtl/llr/fth_llr_pkg.sv
+rtl/srch/fth_srch_pkg.sv
+rtl/top/fth_dma_fifo.sv
+rtl/srch/fth_srch_accept.sv
+rtl/srch/fth_srch_prog.sv
+rtl/srch/fth_srch_slot.sv
+rtl/srch/fth_srch_disp.sv
+rtl/srch/fth_srch_dil.sv
+rtl/srch/fth_srch_rank.sv
+rtl/srch/fth_srch_rec.sv
+rtl/srch/fth_srch_sum.sv
+rtl/srch/fth_srch.sv
+dv/formal/fth_srch_job_check.sv
+dv/formal/fth_srch_job_env.sv
+
+[file files.f]
+fth_pkg.sv
+fth_tables_pkg.sv
+fth_if_pkg.sv
+fth_llr_pkg.sv
+fth_srch_pkg.sv
+fth_dma_fifo.sv
+fth_srch_accept.sv
+fth_srch_prog.sv
+fth_srch_slot.sv
+fth_srch_disp.sv
+fth_srch_dil.sv
+fth_srch_rank.sv
+fth_srch_rec.sv
+fth_srch_sum.sv
+fth_srch.sv
+fth_srch_job_check.sv
+fth_srch_job_env.sv
