@@ -276,20 +276,8 @@ FORMAL_SRCH_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv rtl/pkg/fth_if_p
 	rtl/srch/fth_srch_rec.sv rtl/srch/fth_srch_sum.sv rtl/srch/fth_srch.sv \
 	dv/formal/fth_srch_job_check.sv dv/formal/fth_srch_job_env.sv dv/formal/tb_srch_job.sv
 
-.PHONY: formal-srch test-srch_job_log
+.PHONY: formal-srch
 formal: formal-srch
-
-# The same testbench with the error log port stalled at random. It fails on
-# a_log_held of fth_srch (README, known issues).
-KNOWN_FAIL += srch_job_log
-
-test-srch_job_log:
-	@mkdir -p $(BUILD)/formal
-	$(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_srch_job \
-	  --timescale 1ns/1ps -Wno-WIDTHTRUNC +define+FTH_SRCH_PROOF_SIZE -CFLAGS -O1 \
-	  --Mdir $(BUILD)/formal/sva_tb_srch_job_log -o tb_srch_job $(FORMAL_SRCH_SVA)
-	$(BUILD)/formal/sva_tb_srch_job_log/tb_srch_job +seed=2 +log_stall | tee $(BUILD)/formal/tb_srch_job_log.log
-	grep -qx PASS $(BUILD)/formal/tb_srch_job_log.log && ! grep -q "%Error" $(BUILD)/formal/tb_srch_job_log.log
 
 formal-srch:
 	@mkdir -p $(BUILD)/formal
@@ -297,7 +285,7 @@ formal-srch:
 	  dir=$(BUILD)/formal/srch_$$t; rm -rf $$dir; \
 	  timeout 300 sby -f -d $$dir dv/formal/srch.sby $$t > $$dir.log 2>&1; \
 	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
-	  if [ "$$status" = PASS ]; then echo "formal: srch_$$t: PASS"; \
+	  if [ "$$status" = PASS ]; then echo "formal: srch_$$t: PASS, bounded check to the depth of srch.sby"; \
 	  else echo "formal: srch_$$t: FAILED ($${status:-no status})"; \
 	    grep -E "summary|ERROR" $$dir/logfile.txt 2>/dev/null | tail -n 20; fail=1; fi; \
 	done; \
@@ -306,11 +294,13 @@ formal-srch:
 	  --Mdir $(BUILD)/formal/sva_tb_srch_job -o tb_srch_job $(FORMAL_SRCH_SVA) \
 	  > $(BUILD)/formal/tb_srch_job_build.log 2>&1; then \
 	  echo "formal: tb_srch_job: SVA build FAILED"; tail -n 30 $(BUILD)/formal/tb_srch_job_build.log; exit 1; fi; \
-	$(BUILD)/formal/sva_tb_srch_job/tb_srch_job +seed=1 > $(BUILD)/formal/tb_srch_job.log 2>&1; rc=$$?; \
-	grep "^tb_srch_job:" $(BUILD)/formal/tb_srch_job.log; \
-	if [ $$rc -eq 0 ] && grep -qx PASS $(BUILD)/formal/tb_srch_job.log && \
-	  ! grep -q "%Error" $(BUILD)/formal/tb_srch_job.log; \
-	then echo "formal: tb_srch_job: SVA run passed"; \
-	else echo "formal: tb_srch_job: SVA run FAILED"; grep -m 10 "%Error" $(BUILD)/formal/tb_srch_job.log; \
-	  tail -n 5 $(BUILD)/formal/tb_srch_job.log; fail=1; fi; \
+	for run in "1" "2 +log_stall"; do \
+	  log=$(BUILD)/formal/tb_srch_job_$${run%% *}.log; \
+	  $(BUILD)/formal/sva_tb_srch_job/tb_srch_job +seed=$$run > $$log 2>&1; rc=$$?; \
+	  grep "^tb_srch_job:" $$log; \
+	  if [ $$rc -eq 0 ] && grep -qx PASS $$log && ! grep -q "%Error" $$log; \
+	  then echo "formal: tb_srch_job +seed=$$run: SVA run passed"; \
+	  else echo "formal: tb_srch_job +seed=$$run: SVA run FAILED"; grep -m 10 "%Error" $$log; \
+	    tail -n 5 $$log; fail=1; fi; \
+	done; \
 	[ $$fail -eq 0 ]

@@ -2186,17 +2186,16 @@ Findings
 ^^^^^^^^
 
 With the error log port stalled at random, ``a_log_held`` of ``fth_srch``
-fails in ``tb_srch_job +log_stall`` at seed 2, after about 146,000 cycles.
-Seeds 4, 6, 8 and 10 fail the same way, and the other seeds from 1 to 12
-pass. A table
-memory error makes ``fth_srch_accept`` offer a LOG_ECC entry, and while it
-waits for the log, a later batch that fails validation passes its decision
-and overwrites the sequence number of the waiting entry, so the log names
-the wrong batch. ``decide_fail`` waits only while the waiting entry's own
-kind of failure is pending, but ``log_seq_r`` is loaded on every failed
-decision. It is not fixed here. ``make formal`` runs the testbench with the
-table-error entry taken at once, and ``make test-srch_job_log`` runs it with
-the stall as a known failure.
+failed in ``tb_srch_job +log_stall`` at seed 2, after about 146,000 cycles,
+and seeds 4, 6, 8 and 10 failed the same way. A table memory error makes
+``fth_srch_accept`` offer a LOG_ECC entry, and while it waited for the log, a
+later batch that failed validation overwrote the sequence number of the
+waiting entry, so the log named the wrong batch. ``decide_fail`` waits only
+while the waiting entry's own kind of failure is pending, but ``log_seq_r``
+was loaded on every failed decision. It is now loaded only with the entry
+itself, and seeds 2, 4, 6, 8 and 10 pass with the stall. ``make formal`` runs
+the testbench at seed 1 with the entry taken at once and at seed 2 with the
+stall.
 
 Mutants
 -------

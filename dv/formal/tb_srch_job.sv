@@ -196,8 +196,7 @@ module tb_srch_job;
     swr_done_valid  = u_env.done_count_r != '0 && ($urandom % 3 == 0);
     swr_done_resp   = ($urandom % 40 == 0) ? AXI_SLVERR : AXI_OKAY;
     sstat_ready     = ($urandom % 4 != 0);
-    // fth_srch_accept changes a waiting table-error entry when another batch
-    // fails (a_log_held), so that entry is taken at once unless +log_stall.
+    // waiting table-error entry taken at once unless +log_stall
     log_ready       = ($urandom % 5 != 0) || (!log_stall && u_env.u_srch.acc_log_valid);
 
     // fth_llr: events of bound banks, then the end event

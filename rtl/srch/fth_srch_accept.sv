@@ -314,7 +314,7 @@ module fth_srch_accept
   end
 
   always_ff @(posedge i_clk) begin
-    if (decide_fail) log_seq_r <= seq_r;
+    if (decide_fail && mem_err_r && !axi_err_r) log_seq_r <= seq_r;
   end
 
   assign o_log_valid = log_valid_r;

@@ -163,10 +163,6 @@ No unit has been placed or routed.
   engine are bounded checks of 12 and 14 steps, too short for a whole batch,
   and are checked over whole batches only by the random testbench
   `tb_srch_job` at 2 hypotheses and two engines (`make formal`).
-- A table-error log entry of `fth_srch_accept` that waits for the error log
-  takes the sequence number of a later failed batch, so the log names the
-  wrong batch (`a_log_held` fails in `make test-srch_job_log`, a known
-  failure).
 - The false-alarm figure has little margin. The thresholds reset to 4095,
   which disables them, and about 0.76 CRC passes are expected in 200,000
   noise-only hypotheses at eight RNTIs. Thresholds below 4095 and AL 1 and
