@@ -4,7 +4,7 @@ module fth_llr
   import fth_if_pkg::*;
   import fth_llr_pkg::*;
 #(
-    parameter string BANK_MACRO = "fakeram7_2048x39",
+    parameter string BANK_MACRO = "fakeram7_256x256",
     parameter string STAGE_MACRO = "fakeregfile_32x46",
     parameter int unsigned LOAD_GATHER = 3
 ) (
@@ -75,24 +75,26 @@ module fth_llr
   logic            [            1:0]                  stage_uncorr;
 
   // Bank ports
-  logic                                               drain_valid;
-  logic                                               drain_grant;
-  logic            [     BANK_W-1:0]                  drain_bank;
-  logic            [BANK_ADDR_W-1:0]                  drain_addr;
-  fth_llr_word_t                                      drain_data;
-  logic            [  NUM_BANKS-1:0]                  load_rd_valid;
-  logic            [  NUM_BANKS-1:0][BANK_ADDR_W-1:0] load_rd_addr;
-  logic            [  NUM_BANKS-1:0]                  load_grant;
-  logic            [  NUM_BANKS-1:0]                  drain_wins;
-  logic            [  NUM_BANKS-1:0]                  drain_prio_r;
-  logic            [  NUM_BANKS-1:0]                  bank_en;
-  logic            [  NUM_BANKS-1:0]                  bank_we;
-  logic            [  NUM_BANKS-1:0][BANK_ADDR_W-1:0] bank_addr;
-  fth_llr_word_t   [  NUM_BANKS-1:0]                  bank_rdata;
-  logic            [  NUM_BANKS-1:0]                  bank_rvalid;
-  logic            [  NUM_BANKS-1:0]                  bank_corr;
-  logic            [  NUM_BANKS-1:0]                  bank_uncorr;
-  logic            [  NUM_BANKS-1:0]                  load_busy;
+  logic            [DRAIN_WRITES-1:0]                  drain_valid;
+  logic            [DRAIN_WRITES-1:0]                  drain_grant;
+  logic                                                drain_urgent;
+  logic            [      BANK_W-1:0]                  drain_bank;
+  logic            [DRAIN_WRITES-1:0][BANK_ADDR_W-1:0] drain_addr;
+  fth_llr_word_t   [DRAIN_WRITES-1:0]                  drain_data;
+  logic            [   NUM_BANKS-1:0]                  load_rd_valid;
+  logic            [   NUM_BANKS-1:0][BANK_ADDR_W-1:0] load_rd_addr;
+  logic            [   NUM_BANKS-1:0]                  load_grant;
+  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_we;
+  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_re;
+  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_corr;
+  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_uncorr;
+  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_rvalid;
+  fth_llr_word_t   [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_rdata;
+  logic            [   NUM_BANKS-1:0]                  read_half_r;
+  fth_llr_word_t   [   NUM_BANKS-1:0]                  bank_rdata;
+  logic            [   NUM_BANKS-1:0]                  bank_rvalid;
+  logic            [   NUM_BANKS-1:0]                  bank_uncorr;
+  logic            [   NUM_BANKS-1:0]                  load_busy;
   logic            [  CNT_INC_W-1:0]                  ecc_corr_r;
   logic            [  CNT_INC_W-1:0]                  ecc_uncorr_r;
 
@@ -166,6 +168,7 @@ module fth_llr
       .o_fill_free (fill_free),
       .o_bw_valid  (drain_valid),
       .i_bw_grant  (drain_grant),
+      .o_bw_urgent (drain_urgent),
       .o_bw_bank   (drain_bank),
       .o_bw_addr   (drain_addr),
       .o_bw_data   (drain_data),
@@ -198,42 +201,68 @@ module fth_llr
   );
 
   // BANKS
-  // The drain and the loads alternate on a bank they both want, so neither
-  // waits more than one cycle for its turn.
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic drain_here;
-
-    assign drain_here    = drain_valid & (drain_bank == BANK_W'(b));
-    assign drain_wins[b] = drain_here & (~load_rd_valid[b] | drain_prio_r[b]);
-    assign load_grant[b] = load_rd_valid[b] & ~drain_wins[b];
-    assign bank_en[b]    = drain_wins[b] | load_grant[b];
-    assign bank_we[b]    = drain_wins[b];
-    assign bank_addr[b]  = drain_wins[b] ? drain_addr : load_rd_addr[b];
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) drain_prio_r[b] <= 1'b0;
-      else if (drain_here && load_rd_valid[b]) drain_prio_r[b] <= ~drain_prio_r[b];
-    end
-
-    fth_ram_sp #(
-        .WORDS (BANK_WORDS),
-        .DATA_W($bits(fth_llr_word_t)),
-        .MACRO (BANK_MACRO)
-    ) u_ram (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_en        (bank_en[b]),
-        .i_we        (bank_we[b]),
-        .i_addr      (bank_addr[b]),
-        .i_wdata     (drain_data),
-        .o_rdata     (bank_rdata[b]),
-        .o_rvalid    (bank_rvalid[b]),
-        .o_err_corr  (bank_corr[b]),
-        .o_err_uncorr(bank_uncorr[b])
-    );
+  // Each bank is split by word parity into two one-port halves. The drain
+  // writes the words of a candidate in order, so its writes alternate halves
+  // and a load read can go beside them on the other half. On a clash the load
+  // goes first while the drain queue holds one word. Once it holds two, the
+  // head write goes first and the word behind it takes the other half in the
+  // same cycle, so the queue never backs up into ingest.
+  always_comb begin
+    logic head_clash;
+    logic next_clash;
+    head_clash = load_rd_valid[drain_bank] &&
+        (load_rd_addr[drain_bank][0] == drain_addr[0][0]);
+    next_clash = load_rd_valid[drain_bank] &&
+        (load_rd_addr[drain_bank][0] == drain_addr[1][0]);
+    drain_grant[0] = drain_valid[0] && (drain_urgent || !head_clash);
+    drain_grant[1] = drain_grant[0] && drain_valid[1] && !next_clash;
   end
 
-  assign drain_grant = |drain_wins;
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic here;
+
+    assign here = (drain_bank == BANK_W'(b));
+    assign load_grant[b] = load_rd_valid[b] &&
+        !(drain_grant[0] && here && drain_addr[0][0] == load_rd_addr[b][0]);
+
+    for (genvar h = 0; h < BANK_HALVES; h++) begin : g_half
+      logic                   pick_next;
+      logic [HALF_ADDR_W-1:0] addr;
+
+      assign pick_next = drain_grant[1] && (drain_addr[1][0] == 1'(h));
+      assign half_we[b][h] = here &&
+          ((drain_grant[0] && drain_addr[0][0] == 1'(h)) || pick_next);
+      assign half_re[b][h] = load_grant[b] && (load_rd_addr[b][0] == 1'(h));
+      assign addr = half_we[b][h] ? drain_addr[pick_next][BANK_ADDR_W-1:1] :
+          load_rd_addr[b][BANK_ADDR_W-1:1];
+
+      fth_ram_sp #(
+          .WORDS (HALF_WORDS),
+          .DATA_W($bits(fth_llr_word_t)),
+          .MACRO (BANK_MACRO)
+      ) u_ram (
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_en        (half_we[b][h] | half_re[b][h]),
+          .i_we        (half_we[b][h]),
+          .i_addr      (addr),
+          .i_wdata     (drain_data[pick_next]),
+          .o_rdata     (half_rdata[b][h]),
+          .o_rvalid    (half_rvalid[b][h]),
+          .o_err_corr  (half_corr[b][h]),
+          .o_err_uncorr(half_uncorr[b][h])
+      );
+    end
+
+    // Read return from the half that was read
+    always_ff @(posedge i_clk) begin
+      if (load_grant[b]) read_half_r[b] <= load_rd_addr[b][0];
+    end
+
+    assign bank_rdata[b]  = half_rdata[b][read_half_r[b]];
+    assign bank_rvalid[b] = |half_rvalid[b];
+    assign bank_uncorr[b] = |half_uncorr[b];
+  end
 
   // ECC COUNTS
   always_ff @(posedge i_clk) begin
@@ -241,9 +270,8 @@ module fth_llr
       ecc_corr_r   <= '0;
       ecc_uncorr_r <= '0;
     end else begin
-      ecc_corr_r <= CNT_INC_W'(stage_corr) + CNT_INC_W'(bank_corr[0]) + CNT_INC_W'(bank_corr[1]);
-      ecc_uncorr_r <= CNT_INC_W'(stage_uncorr) + CNT_INC_W'(bank_uncorr[0]) +
-          CNT_INC_W'(bank_uncorr[1]);
+      ecc_corr_r   <= CNT_INC_W'(stage_corr) + CNT_INC_W'($countones(half_corr));
+      ecc_uncorr_r <= CNT_INC_W'(stage_uncorr) + CNT_INC_W'($countones(half_uncorr));
     end
   end
 
@@ -286,12 +314,16 @@ module fth_llr
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     a_write_bound :
-    assert property (bank_we[b] |-> bound[b])
+    assert property (|half_we[b] |-> bound[b])
     else $error("fth_llr: write to bank %0d, which is not bound", b);
 
     a_one_access :
-    assert property (!(drain_wins[b] && load_grant[b]))
-    else $error("fth_llr: bank %0d granted twice", b);
+    assert property ((half_we[b] & half_re[b]) == '0)
+    else $error("fth_llr: bank %0d half granted twice", b);
+
+    a_one_read :
+    assert property (!(half_re[b][0] && half_re[b][1]))
+    else $error("fth_llr: bank %0d read in both halves", b);
 
     a_read_latency :
     assert property (bank_rvalid[b] == $past(load_grant[b]))
@@ -302,6 +334,19 @@ module fth_llr
       !load_busy[b] && !stage_busy[b])
     else $error("fth_llr: bank %0d released while in use", b);
   end
+
+  // A candidate is written only before its event, and loaded only after it.
+  for (genvar k = 0; k < DRAIN_WRITES; k++) begin : g_write_check
+    a_write_before_ready :
+    assert property (drain_grant[k] |->
+      !ready_r[drain_bank][drain_addr[k][BANK_ADDR_W-1:WORD_W]])
+    else $error("fth_llr: write to candidate %0d of bank %0d after its event",
+                drain_addr[k][BANK_ADDR_W-1:WORD_W], drain_bank);
+  end
+
+  a_pair_halves :
+  assert property (drain_valid[1] |-> drain_addr[1][0] != drain_addr[0][0])
+  else $error("fth_llr: paired bank writes fall on one half");
 
   for (genvar j = 0; j < NUM_ENGINES; j++) begin : g_load_check
     a_load_ready_cand :

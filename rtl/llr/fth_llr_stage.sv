@@ -15,12 +15,13 @@ module fth_llr_stage
     input  fth_stage_hand_t i_hand,
     output logic            o_fill_free,
 
-    // Bank writes
-    output logic                            o_bw_valid,
-    input  logic                            i_bw_grant,
-    output logic          [     BANK_W-1:0] o_bw_bank,
-    output logic          [BANK_ADDR_W-1:0] o_bw_addr,
-    output fth_llr_word_t                   o_bw_data,
+    // Bank writes of the queue head and the word behind it
+    output logic          [DRAIN_WRITES-1:0]                  o_bw_valid,
+    input  logic          [DRAIN_WRITES-1:0]                  i_bw_grant,
+    output logic                                              o_bw_urgent,
+    output logic          [      BANK_W-1:0]                  o_bw_bank,
+    output logic          [DRAIN_WRITES-1:0][BANK_ADDR_W-1:0] o_bw_addr,
+    output fth_llr_word_t [DRAIN_WRITES-1:0]                  o_bw_data,
 
     // Candidate complete
     output logic                          o_ev_valid,
@@ -35,6 +36,7 @@ module fth_llr_stage
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_CNT_W = FIFO_PTR_W + 1;
+  localparam int unsigned URGENT_WORDS = 2;  // queue depth at which the head write goes first
 
   typedef struct packed {
     logic              nowrite;  // malformed candidate, event only
@@ -97,8 +99,13 @@ module fth_llr_stage
   logic            [FIFO_PTR_W-1:0]             fifo_wr_r;
   logic            [FIFO_CNT_W-1:0]             fifo_count_r;
   drain_entry_t                                 fifo_head;
+  drain_entry_t                                 fifo_next;
   logic                                         fifo_push;
   logic                                         fifo_pop;
+  logic                                         fifo_pop_next;
+  logic            [FIFO_CNT_W-1:0]             fifo_pops;
+  logic                                         ev_last;
+  logic                                         ev_err;
   logic                                         cand_err_r;
 
   // HALF RAMS
@@ -248,9 +255,14 @@ module fth_llr_stage
   end
 
   // DRAIN QUEUE
+  // Up to two entries leave a cycle: the head, and the word behind it when
+  // the two are words of one candidate, which always sit in opposite halves.
   assign fifo_push = d1_valid_r;
   assign fifo_head = fifo_r[fifo_rd_r];
-  assign fifo_pop  = (fifo_count_r != '0) && (fifo_head.nowrite || i_bw_grant);
+  assign fifo_next = fifo_r[fifo_rd_r+FIFO_PTR_W'(1)];
+  assign fifo_pop = (fifo_count_r != '0) && (fifo_head.nowrite || i_bw_grant[0]);
+  assign fifo_pop_next = fifo_pop && i_bw_grant[1];
+  assign fifo_pops = FIFO_CNT_W'(fifo_pop) + FIFO_CNT_W'(fifo_pop_next);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -260,9 +272,9 @@ module fth_llr_stage
       cand_err_r   <= 1'b0;
     end else begin
       if (fifo_push) fifo_wr_r <= fifo_wr_r + FIFO_PTR_W'(1);
-      if (fifo_pop) fifo_rd_r <= fifo_rd_r + FIFO_PTR_W'(1);
-      fifo_count_r <= fifo_count_r + FIFO_CNT_W'(fifo_push) - FIFO_CNT_W'(fifo_pop);
-      if (fifo_pop) cand_err_r <= fifo_head.last ? 1'b0 : (cand_err_r | fifo_head.err);
+      fifo_rd_r    <= fifo_rd_r + FIFO_PTR_W'(fifo_pops);
+      fifo_count_r <= fifo_count_r + FIFO_CNT_W'(fifo_push) - fifo_pops;
+      if (fifo_pop) cand_err_r <= ev_last ? 1'b0 : ev_err;
     end
   end
 
@@ -270,20 +282,30 @@ module fth_llr_stage
     if (fifo_push) fifo_r[fifo_wr_r] <= d1_entry;
   end
 
-  // BANK WRITE AND EVENT
-  assign o_bw_valid = (fifo_count_r != '0) && !fifo_head.nowrite;
-  assign o_bw_bank  = fifo_head.bank;
-  assign o_bw_addr  = {fifo_head.cand, fifo_head.word};
-  assign o_bw_data  = fifo_head.data;
+  // BANK WRITES AND EVENT
+  assign o_bw_valid[0] = (fifo_count_r != '0) && !fifo_head.nowrite;
+  assign o_bw_valid[1] = (fifo_count_r > FIFO_CNT_W'(1)) && !fifo_head.last && !fifo_next.nowrite;
+  assign o_bw_urgent = 32'(fifo_count_r) >= URGENT_WORDS;
+  assign o_bw_bank = fifo_head.bank;
+  assign o_bw_addr[0] = {fifo_head.cand, fifo_head.word};
+  assign o_bw_addr[1] = {fifo_next.cand, fifo_next.word};
+  assign o_bw_data[0] = fifo_head.data;
+  assign o_bw_data[1] = fifo_next.data;
 
-  assign o_ev_valid = fifo_pop && fifo_head.last;
+  // A pair is two words of one candidate, so the head names the event.
+  logic unused_next_slot;
+
+  assign unused_next_slot = ^fifo_next.slot;
+  assign ev_last = fifo_pop_next ? fifo_next.last : fifo_head.last;
+  assign ev_err = cand_err_r | fifo_head.err | (fifo_pop_next & fifo_next.err);
+  assign o_ev_valid = fifo_pop && ev_last;
 
   always_comb begin
     o_ev.bank = fifo_head.bank;
     o_ev.slot = fifo_head.slot;
     o_ev.cand = fifo_head.cand;
     if (fifo_head.nowrite) o_ev.status = CAND_LLR_ERROR;
-    else if (cand_err_r || fifo_head.err) o_ev.status = CAND_MEM_ERROR;
+    else if (ev_err) o_ev.status = CAND_MEM_ERROR;
     else o_ev.status = CAND_OK;
   end
 
@@ -325,6 +347,27 @@ module fth_llr_stage
   a_hand_free :
   assert property (i_hand_valid |-> queued_r != 2'd2)
   else $error("fth_llr_stage: handover with both halves queued");
+
+  // The parent grants an urgent head write, so the drain never waits for
+  // queue credit because of a load.
+  a_queue_backlog :
+  assert property (32'(fifo_count_r) <= URGENT_WORDS)
+  else $error("fth_llr_stage: drain queue holds %0d words", fifo_count_r);
+
+  a_grant_valid :
+  assert property ((!i_bw_grant[0] || o_bw_valid[0]) &&
+    (!i_bw_grant[1] || (o_bw_valid[1] && i_bw_grant[0])))
+  else $error("fth_llr_stage: bank write granted without a word");
+
+  a_urgent_granted :
+  assert property (o_bw_urgent && o_bw_valid[0] |-> i_bw_grant[0])
+  else $error("fth_llr_stage: urgent bank write held back");
+
+  a_pair_halves :
+  assert property (o_bw_valid[1] |->
+    fifo_next.bank == fifo_head.bank && fifo_next.cand == fifo_head.cand &&
+      fifo_next.word == fifo_head.word + WORD_W'(1) && !fifo_next.nowrite)
+  else $error("fth_llr_stage: paired bank write is not the next word of the candidate");
 
   a_fifo_bounds :
   assert property (32'(fifo_count_r) <= FIFO_DEPTH && !(fifo_push && fifo_count_r == FIFO_CNT_W'(FIFO_DEPTH) && !fifo_pop))

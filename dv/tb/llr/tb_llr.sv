@@ -4,7 +4,6 @@ module tb_llr;
   import fth_llr_pkg::*;
   import tb_llr_pkg::*;
 
-  localparam int MACRO_WIDTH = 39;  // fakeram7_2048x39 columns of a bank word
   localparam int TIMEOUT_CYCLES = 5_000_000;
 
   logic clk;
@@ -53,32 +52,69 @@ module tb_llr;
   );
 
   // BACKDOOR
-  // Code bit k of a bank word sits in column k / 39 of the macro row.
+  // Bank word a sits in half a % 2 at half word a / 2, which is word
+  // (a / 2) % 256 of macro row (a / 2) / 256. A code word fits one macro.
+  localparam int MACRO_DEPTH = 256;  // fakeram7_256x256 words
+
   always @(bus.door_toggle) begin
     if (bus.door_bank >= 0) begin
-      logic [10:0] addr;
-      logic [ 5:0] index;
-      addr  = 11'(bus.door_addr);
-      index = 6'(bus.door_bit % MACRO_WIDTH);
+      logic [7:0] addr;
+      logic [7:0] index;
+      int half_word;
+      half_word = bus.door_addr / 2;
+      addr  = 8'(half_word % MACRO_DEPTH);
+      index = 8'(bus.door_bit);
       case ({
-        bus.door_bank[0], 2'(bus.door_bit / MACRO_WIDTH)
+        bus.door_bank[0], 1'(bus.door_addr % 2), 2'(half_word / MACRO_DEPTH)
       })
-        3'd0:
-        dut.g_bank[0].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(addr, index);
-        3'd1:
-        dut.g_bank[0].u_ram.g_macro.g_row[0].g_col[1].u_cell.g_macro.u_macro.flip_bit(addr, index);
-        3'd2:
-        dut.g_bank[0].u_ram.g_macro.g_row[0].g_col[2].u_cell.g_macro.u_macro.flip_bit(addr, index);
-        3'd3:
-        dut.g_bank[0].u_ram.g_macro.g_row[0].g_col[3].u_cell.g_macro.u_macro.flip_bit(addr, index);
-        3'd4:
-        dut.g_bank[1].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(addr, index);
-        3'd5:
-        dut.g_bank[1].u_ram.g_macro.g_row[0].g_col[1].u_cell.g_macro.u_macro.flip_bit(addr, index);
-        3'd6:
-        dut.g_bank[1].u_ram.g_macro.g_row[0].g_col[2].u_cell.g_macro.u_macro.flip_bit(addr, index);
+        4'd0:
+        dut.g_bank[0].g_half[0].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd1:
+        dut.g_bank[0].g_half[0].u_ram.g_macro.g_row[1].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd2:
+        dut.g_bank[0].g_half[0].u_ram.g_macro.g_row[2].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd3:
+        dut.g_bank[0].g_half[0].u_ram.g_macro.g_row[3].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd4:
+        dut.g_bank[0].g_half[1].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd5:
+        dut.g_bank[0].g_half[1].u_ram.g_macro.g_row[1].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd6:
+        dut.g_bank[0].g_half[1].u_ram.g_macro.g_row[2].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd7:
+        dut.g_bank[0].g_half[1].u_ram.g_macro.g_row[3].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd8:
+        dut.g_bank[1].g_half[0].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd9:
+        dut.g_bank[1].g_half[0].u_ram.g_macro.g_row[1].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd10:
+        dut.g_bank[1].g_half[0].u_ram.g_macro.g_row[2].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd11:
+        dut.g_bank[1].g_half[0].u_ram.g_macro.g_row[3].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd12:
+        dut.g_bank[1].g_half[1].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd13:
+        dut.g_bank[1].g_half[1].u_ram.g_macro.g_row[1].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
+        4'd14:
+        dut.g_bank[1].g_half[1].u_ram.g_macro.g_row[2].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
         default:
-        dut.g_bank[1].u_ram.g_macro.g_row[0].g_col[3].u_cell.g_macro.u_macro.flip_bit(addr, index);
+        dut.g_bank[1].g_half[1].u_ram.g_macro.g_row[3].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+            addr, index);
       endcase
     end
   end
@@ -144,7 +180,7 @@ module tb_llr;
 
     repeat (5) @(negedge clk);
     bus.rst_n = 1'b1;
-    // The block's scrub covers the banks, 2,048 words
+    // The block scrub lasts 2,048 cycles, longer than any RAM of the unit
     repeat (2048) @(negedge clk);
     bus.scrub_busy = 1'b0;
 

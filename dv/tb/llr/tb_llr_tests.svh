@@ -343,6 +343,17 @@ class tb_llr_tests;
   // Each level fills a bank at full rate while four engines load back to
   // back, first from the bank being filled and then from the other bank,
   // which holds the previous batch. A batch ends at the next one's first beat.
+  function automatic void load_totals(output longint sum, output longint count);
+    sum   = 0;
+    count = 0;
+    foreach (env.engines[j]) begin
+      for (int n_log = 0; n_log <= DEC_LOG_N_MAX; n_log++) begin
+        sum += env.engines[j].latency_sum[n_log];
+        count += env.engines[j].latency_count[n_log];
+      end
+    end
+  endfunction
+
   task automatic rate_pass(bit same_bank, output real rates[NUM_AL]);
     int bank;
     int prev_bank;
@@ -354,6 +365,10 @@ class tb_llr_tests;
       int seq;
       int als[];
       tb_cand cands[$];
+      longint sum_before;
+      longint count_before;
+      longint sum_after;
+      longint count_after;
 
       seq = next_seq++;
       als = new[MAX_CANDS];
@@ -371,14 +386,22 @@ class tb_llr_tests;
       if (prev_bank >= 0) board.exp_end[prev_bank]++;
       env.stream.stall_percent = 0;
       env.stream.restart_count();
+      load_totals(sum_before, count_before);
       foreach (cands[c]) void'(env.stream.send(seq, c, cands[c].llrs));
       wait_stream("rate", 100000);
+      load_totals(sum_after, count_after);
       rates[level] = real'(env.stream.accepted) /
           real'(env.stream.last_cycle - env.stream.first_cycle + 1);
       $display(
           "tb_llr: ingest rate at AL %0d, loads from the %0s bank: %0.3f beats per cycle (%0d beats in %0d cycles)",
           al_of_code(level), same_bank ? "same" : "other", rates[level], env.stream.accepted,
           env.stream.last_cycle - env.stream.first_cycle + 1);
+      if (count_after > count_before) begin
+        $display(
+            "tb_llr: loads that ended during that ingest: %0d, %0.1f cycles average from request to last beat",
+            count_after - count_before,
+            real'(sum_after - sum_before) / real'(count_after - count_before));
+      end
 
       // The previous batch ended at this batch's first beat.
       wait_quiet("rate", 400000);
@@ -402,8 +425,15 @@ class tb_llr_tests;
     real latency;
 
     rate_pass(1'b1, same);
-    board.check(same[NUM_AL-1] >= 0.95, $sformatf(
-                "rate: AL 16 ingest %0.3f beats per cycle, below 0.95", same[NUM_AL-1]));
+    for (int level = 0; level < NUM_AL; level++) begin
+      board.check(same[level] >= 0.95, $sformatf(
+                  "rate: AL %0d ingest %0.3f beats per cycle beside loads of the same bank",
+                  al_of_code(
+                      level
+                  ),
+                  same[level]
+                  ));
+    end
     rate_pass(1'b0, other);
     for (int level = 0; level < NUM_AL; level++) begin
       board.check(other[level] >= 0.95, $sformatf(
