@@ -878,9 +878,11 @@ fth_llr_pkg     search interface types, level tables, load chunk decode
 Storage
 ~~~~~~~
 
-Each bank is one ``fth_ram_sp`` of 2,048 words of 128 bits on
-fakeram7_2048x39 macros, four wide for the 137 code bits. Candidate ``c``
-owns words ``32c`` to ``32c + 31``. We store the received buffer of
+Each bank holds 2,048 words of 128 bits, split by word parity into two
+halves. A half is one ``fth_ram_sp`` of 1,024 words on four fakeram7_256x256
+macros, one row of the grid per 256 words, and word ``w`` of the bank is word
+``w / 2`` of half ``w mod 2``. The two banks therefore take 16 macros.
+Candidate ``c`` owns bank words ``32c`` to ``32c + 31``. We store the received buffer of
 ``min(E, N)`` values in transmission order, 16 to a word, so word ``w`` holds
 buffer positions ``16w`` to ``16w + 15``. When E exceeds N, position ``p``
 holds the sum of received LLRs ``p``, ``p + N`` and so on. Lanes past the end
@@ -905,16 +907,19 @@ because a pass is 32 words long. At most four 6-bit values meet in a sum, so
 8 bits hold it exactly (-128 to 124). The drain limits -128 to -127 on the
 way to the bank, which is the single limit that the arithmetic asks for.
 
-The drain reads one word a cycle into a four-entry queue, and the queue head
+The drain reads one word a cycle into a four-entry queue, and the queue
 writes the bank. It starts at word 0 in the cycle after the handover and
 waits only for a sum still in flight to the word it wants, so a new candidate
-can start filling as soon as the older half is read out. The candidate event
-leaves with the write of its last word.
+can start filling as soon as the older half is read out. The queue writes in
+word order. The head and the entry behind it may both write in one cycle
+when they are words of the same candidate, because consecutive words sit in
+opposite halves. The candidate event leaves with the write of its last word,
+so every word of the candidate has been written by then.
 
-The banks and halves need no scrub. A bank word is always written before it
-is read, because a load follows the candidate's event, and a staging word is
-written on the first pass before any add reads it. ``i_scrub_busy`` only
-keeps TREADY low.
+The bank halves and the staging halves do not rely on the scrub. A bank word
+is always written before it is read, because a load follows the candidate's
+event, and a staging word is written on the first pass before any add reads
+it. ``i_scrub_busy`` only keeps TREADY low.
 
 Ingest
 ~~~~~~
@@ -974,10 +979,26 @@ A load waits LOAD_GATHER + 1 cycles (LOAD_GATHER is 3) after its request is
 taken, and every waiting load with the same bank, candidate, N, mode and E
 starts with it. Sibling hypotheses are dispatched on consecutive cycles, so
 their loads start together, run in step, and share every bank read. The wait
-ends early when all four ports are busy. Each bank takes one access a cycle.
-Loads take turns round robin, and a read serves every port that wants the
-same sub-block of the same word. When the drain and the loads both want a
-bank they alternate, so neither waits more than a cycle for its turn.
+ends early when all four ports are busy. Each bank takes one load read a
+cycle. Loads take turns round robin, and a read serves every port that wants
+the same sub-block of the same word.
+
+The read goes to the half of its word, and the drain writes beside it on the
+other half. When a drain write and the load read want the same half, the
+rule depends on the drain queue:
+
+- With one word queued, the load reads first and the write waits.
+- With two words queued, the head writes first and the load waits. The word
+  behind the head writes in the same cycle on the other half, unless the
+  load reads that half or the head is the last word of its candidate.
+
+The queue therefore never holds more than two words, the drain never waits
+for queue space, and ingest keeps one beat a cycle while the engines load
+from the bank being filled. A load read that loses to the head usually
+frees the word behind it too, so the queue falls back to one word and the
+load goes next. Where the head is the last word of a candidate, the next
+candidate's first word can hold the load once more, so a load read waits at
+most two cycles in a row. Loads from the other bank never meet the drain.
 
 An uncorrectable error in a bank word sets ``o_load_err`` on every beat that
 takes an LLR from that word. At N = 512 that is one beat, and at N = 128 a
@@ -2663,7 +2684,7 @@ design error. The wrappers have no new ports.
 fth_ras only counts. ``o_scrub_busy`` is set during reset and in the first
 ``SCRUB_CYCLES = 2048`` cycles after it, and fth_top keeps LLR TREADY low and
 descriptor fetches off while it is set. 2,048 is the depth of the deepest
-wrappers, the LLR banks and the program store, so the first access that
+wrapper, the program store, so the first access that
 fth_top lets through comes after every scrub has ended. A wrapper deeper than
 2,048 words needs a larger SCRUB_CYCLES.
 

@@ -7,7 +7,7 @@ REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 fth_frz_LIST := rtl/fth_frz.f
 fth_frz_MACROS := fakeram7_2048x39
 fth_llr_LIST := rtl/fth_llr.f
-fth_llr_MACROS := fakeram7_2048x39 fakeregfile_32x46
+fth_llr_MACROS := fakeram7_256x256 fakeregfile_32x46
 fth_csr_LIST := rtl/fth_top_units.f
 fth_dma_LIST := rtl/fth_top_units.f
 fth_srch_LIST := rtl/fth_srch.f
@@ -20,7 +20,7 @@ fth_ras_LIST := rtl/fth_ras.f
 fth_pe_LIST := rtl/fth_engine.f
 fth_pe_MACROS := fakeram7_64x256
 fth_top_LIST := rtl/fth_top.f
-fth_top_MACROS := fakeram7_2048x39 fakeregfile_32x46 fakeram7_64x256
+fth_top_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_32x46 fakeram7_64x256
 
 # HIERARCHY
 # Flat mapping of fth_pe ran past 40 minutes in ABC, so the engine keeps its

@@ -838,44 +838,54 @@ class fth_top_tests;
     check(next.done && next.status[13:10] == JOB_OK, "batch after the abort not OK");
   endtask
 
-  // INGEST RATE AT AL 16 WHILE ENGINES LOAD
+  // INGEST RATE AT EVERY LEVEL WHILE ENGINES LOAD
+  // Two batches of 32 candidates per level. Both are bound before their beats
+  // are sent, so the span of a batch holds no wait for a bank, and the
+  // engines load each candidate from the bank that is still filling.
   task t_ingest_rate();
-    fth_job jobs[2];
+    localparam int BIND_CYCLES = 2000;
+    bit [AL_W-1:0] levels[] = '{AL_1, AL_2, AL_4, AL_8, AL_16};
     env.llr.stall_percent = 0;
     env.begin_test();
-    foreach (jobs[i]) begin
-      fth_srch_desc  desc;
-      fth_batch_plan plan;
-      desc = new();
-      env.traffic.fill_rntis(desc, 1);
-      desc.size_valid = 4'b0001;
-      desc.a[0] = 8'd100;
-      desc.rnti_mask[0] = 8'b1;
-      for (int c = 0; c < 32; c++) desc.add_candidate(AL_16, 16 * (c % 8), 4'b0001);
-      plan = new(desc);
-      plan.tx = new[32];
-      foreach (plan.tx[c]) plan.tx[c] = env.traffic.make_tx(desc, 0, 0);
-      env.traffic.in_order(plan);
-      env.host.submit(plan, jobs[i]);
-    end
-    foreach (jobs[i]) begin
-      fth_stream_beat_t beats[$];
-      env.traffic.stream(jobs[i].plan, jobs[i].batch.seq, beats);
-      env.llr.push(beats);
-    end
-    env.wait_done(timeout_for(64), "ingest_rate");
+    foreach (levels[l]) begin
+      fth_job jobs[2];
+      int cand_beats;
+      cand_beats = (108 * (1 << levels[l]) + 15) / 16;
+      foreach (jobs[i]) begin
+        fth_srch_desc  desc;
+        fth_batch_plan plan;
+        desc = new();
+        env.traffic.fill_rntis(desc, 1);
+        desc.size_valid = 4'b0001;
+        desc.a[0] = (levels[l] == AL_1) ? 8'd40 : 8'd100;
+        desc.rnti_mask[0] = 8'b1;
+        for (int c = 0; c < 32; c++) desc.add_candidate(levels[l], (c % 8) << levels[l], 4'b0001);
+        plan = new(desc);
+        plan.tx = new[32];
+        foreach (plan.tx[c]) plan.tx[c] = env.traffic.make_tx(desc, 0, 0);
+        env.traffic.in_order(plan);
+        env.host.submit(plan, jobs[i]);
+      end
+      repeat (BIND_CYCLES) @(posedge env.ctl.clk);
+      foreach (jobs[i]) begin
+        fth_stream_beat_t beats[$];
+        env.traffic.stream(jobs[i].plan, jobs[i].batch.seq, beats);
+        env.llr.push(beats);
+      end
+      env.wait_done(timeout_for(64), "ingest_rate");
 
-    foreach (jobs[i]) begin
-      longint first;
-      longint last;
-      int count;
-      int percent;
-      count   = beats_of_seq(jobs[i].batch.seq, first, last);
-      percent = (count > 0) ? int'((100 * longint'(count)) / (last - first + 1)) : 0;
-      $display("tb_top: ingest_rate: batch %0d took %0d beats in %0d cycles (%0d%%)", i, count,
-               last - first + 1, percent);
-      check(count == 32 * 108 && percent >= ingest_min_percent, $sformatf(
-            "ingest rate %0d%% below %0d%%", percent, ingest_min_percent));
+      foreach (jobs[i]) begin
+        longint first;
+        longint last;
+        int count;
+        int percent;
+        count   = beats_of_seq(jobs[i].batch.seq, first, last);
+        percent = (count > 0) ? int'((100 * longint'(count)) / (last - first + 1)) : 0;
+        $display("tb_top: ingest_rate: AL %0d batch %0d took %0d beats in %0d cycles (%0d%%)",
+                 1 << levels[l], i, count, last - first + 1, percent);
+        check(count == 32 * cand_beats && percent >= ingest_min_percent, $sformatf(
+              "AL %0d ingest rate %0d%% below %0d%%", 1 << levels[l], percent, ingest_min_percent));
+      end
     end
     env.llr.stall_percent = 20;
   endtask
