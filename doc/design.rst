@@ -1104,25 +1104,62 @@ reset     reset in mid-stream and mid-load, TREADY low through the scrub, a
           beat taken in the first cycle after it, a sequence restart
 ========  ====================================================================
 
-===============================================  =============================
-result                                           value
-===============================================  =============================
-ingest at AL 16, engines loading the same bank   1.000 beats a cycle
-ingest at AL 8, engines loading the same bank    0.853 beats a cycle
-ingest at AL 1 to 4, loads on the same bank      0.52 beats a cycle
-ingest at every level, loads on the other bank   0.999 to 1.000 beats a cycle
-load alone, request to last beat                 40 cycles at every N
-four sibling loads one cycle apart               40 cycles each
-===============================================  =============================
+======================================  ========================================
+result                                  value
+======================================  ========================================
+ingest at every level, engines loading  0.999 to 1.000 beats a cycle
+the bank being filled
+ingest at every level, engines loading  0.999 to 1.000 beats a cycle
+the other bank
+loads that end during a same-bank       120, 142, 143, 149 and 128 cycles
+ingest, request to last beat, average   at AL 1, 2, 4, 8 and 16
+load alone, request to last beat        40 cycles at every N
+four sibling loads one cycle apart      40 cycles each
+======================================  ========================================
 
-Below AL 8 every beat is a bank write, so a bank that the engines load back
-to back gives the drain every other cycle and ingest falls to about half.
-Four engines load once per decode of several hundred cycles, so this is a
-stress case and not the expected traffic. The load-alone time is the request
-cycle, the four-cycle wait for siblings, 32 sub-block cycles and three
-pipeline cycles.
+Before the banks were split, the drain and the loads took turns on a
+one-port bank, and ingest from the bank being filled fell to 0.52 beats a
+cycle at AL 1 to 4 and 0.854 at AL 8. The loads that ended during those
+ingests took 149, 185, 177, 218 and 162 cycles on average at AL 1 to 16.
+Both sets of figures come from the same test, so the loads are still slowed
+by the drain but no longer slow it. A load waits for its turn among the four
+engines and for a clashing write, which explains most of the gap to the
+load-alone figure. The load-alone time is the request cycle, the four-cycle
+wait for siblings, 32 sub-block cycles and three pipeline cycles.
 
-The unit has not been synthesized or timed.
+Synthesis
+~~~~~~~~~
+
+``make synth DESIGN=fth_llr`` (ASAP7, 384 MHz, before placement, reset paths
+left to the placed design) gives these figures. The register-to-register
+figures come from a further report on the same netlist.
+
+==================================  ======================================
+result                              value
+==================================  ======================================
+standard cells                      37,913
+macros                              16 fakeram7_256x256 (banks) and 6
+                                    fakeregfile_32x46 (staging)
+area                                50,278.5 um2, 4,977.6 in cells
+largest inferred memory             32 x 5 bits, every one under 4,096
+worst setup slack, slow corner      +1.139 ns, no failing endpoint
+worst path                          ``i_load_req[54]`` to
+                                    ``u_load.chunk_r[63]``, 21 cells
+worst register to register          +1.293 ns, a load slot state through
+                                    the bank grant and SECDED encode to
+                                    a bank write data pin
+bank read to load rotate register   +1.361 ns
+==================================  ======================================
+
+The split costs macro area. The unit had 8 fakeram7_2048x39 macros and
+31,534 um2 before, and the banks now take 44,700 um2 of macros, about 3 % of
+fth_top. A half of 1,024 words would leave half of each fakeram7_2048x39
+empty (16 macros, 54,200 um2). fakeram7_256x256 pads the 137-bit code word
+to 256 bits but needs only four macros a half. Narrower macros waste less,
+at the price of many more instances: fakeram7_256x32 would take about
+28,100 um2 in 80 macros, and fakeram_256x64 about 33,700 um2 in 48. We kept
+the macro count low for placement. The choice is a parameter
+(``BANK_MACRO``) and the file lists of ``syn/config.mk``.
 
 fth_csr
 -------
@@ -3137,6 +3174,10 @@ take. The run time covers synthesis and timing, and that of fth_top leaves
 out the fth_pe run that it joins. After the snapshot the row select of
 ``fth_ram_grid`` was written again for lint, with the same logic.
 
+The fth_llr row was measured again, alone, after its banks were split into
+halves (``fth_llr``, Storage). fth_top has not been synthesized since, so its
+row still counts the 8 bank macros of before, where the split has 16.
+
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
                                                     ends
@@ -3144,8 +3185,8 @@ unit      cells    area (um2)    macros  WC slack   failing   run time
 fth_frz   94,997   26,453        4       0.897 ns   0         7 min 36 s
                    (12,905 in
                    cells)
-fth_llr   28,125   31,534        14      1.188 ns   0         2 min 59 s
-                   (3,825 in
+fth_llr   37,913   50,279        22      1.139 ns   0         11 min 0 s
+                   (4,978 in
                    cells)
 fth_csr   25,193   3,431         0       0.478 ns   0         55 s
 fth_dma   40,685   5,679         0       0.742 ns   0         1 min 48 s
@@ -3169,7 +3210,7 @@ fth_top   3,303,   596,705       115     0.109 ns   0         24 min
 unit      worst path (cells of logic)
 ========  ==================================================================
 fth_frz   i_prog_cancel_valid[0] to o_prog_data[100] (10)
-fth_llr   i_load_req[22] to u_load.chunk_r[30] (16)
+fth_llr   i_load_req[54] to u_load.chunk_r[63] (21)
 fth_csr   i_paddr[10] to o_prdata[1] (18)
 fth_dma   i_esr[9] to o_sstat_ready (12)
 fth_srch  i_scand[12] to u_accept.hyp_count_r[8] (23)

@@ -155,8 +155,10 @@ hand-made descriptors, beats and decode results.
      - abort under load
      - passes on seed 1 (``make test-top_main``)
    * - ``ingest_rate``
-     - Two batches of 32 AL 16 candidates at full rate while engines load.
-       Each batch's beats must be taken at 95% of cycles or better.
+     - Two batches of 32 candidates at each of AL 1, 2, 4, 8 and 16 at full
+       rate while the engines load from the bank being filled. Both batches
+       of a level are bound before their beats are sent. Each batch's beats
+       must be taken at 95% of cycles or better.
      - design review 13
      - passes on seed 1 (``make test-top_main``)
    * - ``reset``

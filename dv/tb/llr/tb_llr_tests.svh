@@ -505,6 +505,9 @@ class tb_llr_tests;
     flip(0, 1, 2, data_bit + 1);
     cands[1].bad_words.push_back(2);
     flip(0, 2, 3, rng.range(0, LLR_DATA_W - 1));
+    // Words 5 and 9 of candidate 0 sit in the odd half, word 2 of candidate
+    // 1 in the even half, and candidate 2 takes a single flip in each half.
+    flip(0, 2, 4, rng.range(0, LLR_DATA_W - 1));
     foreach (cands[c]) begin
       for (int k = 0; k < 2; k++) env.pool.push_back(env.make_job(cands[c], plans[c][k]));
     end

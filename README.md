@@ -105,7 +105,7 @@ clause.
 | 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,839 cycles decoding while LLRs arrive, 9,402 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
 | worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,388 cycles | `make test-top_perf` (perf_mixed) |
 | instruction-supply stalls in the engine-bound run | none stated | 3.6 % of frame cycles | `make test-top_perf` (perf_supply) |
-| LLR ingest at AL 16 while four engines load | 1 beat per cycle | 1.000 beats per cycle | `make test-llr` |
+| LLR ingest at AL 1, 2, 4, 8 and 16 while four engines load from the bank being filled | 1 beat per cycle | 0.999 to 1.000 beats per cycle | `make test-llr` |
 | LLR ingest at the top level | 1 beat per cycle | 96 % and 99 % of cycles | `make test-top_main` (ingest_rate) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
@@ -130,8 +130,6 @@ No unit has been placed or routed.
   needs about 12 GB of memory.
 - The engine count is a package constant, and fth_llr, fth_srch and fth_csr
   do not build with fewer than four engines, so there is no reduced fth_top.
-- At AL 1 to 4, ingest into a bank drops to about 0.52 beats per cycle while
-  four engines load from the same bank without pause (`tb_llr`).
 - PE regrouping while fewer than eight paths live is not built.
 - The engine cycle model (`make cycles`) counts 910 cycles for the worst
   code, above the 900-cycle target, since the leaf statistics gained two
