@@ -1096,9 +1096,9 @@ close     a close in mid-candidate, with the rest of the batch dropped
 queue     a bound batch closed before its turn, a full outcome queue
 rate      64 candidates of each level at full rate while four engines load
           back to back, first from the same bank and then from the other
-bit flip  single and double flips through the macro backdoor in a bank,
-          with the error beats predicted from the model's rate-matching
-          index, and in a staging half during an AL 16 sum
+bit flip  single and double flips through the macro backdoor in both
+          halves of a bank, with the error beats predicted from the model's
+          rate-matching index, and in a staging half during an AL 16 sum
 latency   one load alone at each N, then four sibling loads one cycle apart
 reset     reset in mid-stream and mid-load, TREADY low through the scrub, a
           beat taken in the first cycle after it, a sequence restart

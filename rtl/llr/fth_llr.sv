@@ -54,25 +54,25 @@ module fth_llr
 );
 
   // Input register
-  logic                                               stream_ready;
-  logic                                               stream_take;
-  fth_llr_in_t                                        stream_in;
-  logic                                               beat_valid;
-  logic                                               beat_ready;
-  fth_llr_in_t                                        beat;
+  logic                                                stream_ready;
+  logic                                                stream_take;
+  fth_llr_in_t                                         stream_in;
+  logic                                                beat_valid;
+  logic                                                beat_ready;
+  fth_llr_in_t                                         beat;
 
   // Ingest to staging
-  logic                                               wr_valid;
-  fth_stage_wr_t                                      wr;
-  logic                                               hand_valid;
-  fth_stage_hand_t                                    hand;
-  logic                                               fill_free;
-  logic                                               stage_ev_valid;
-  fth_llr_cand_t                                      stage_ev;
-  logic            [  NUM_BANKS-1:0]                  stage_busy;
-  logic            [  NUM_BANKS-1:0]                  bound;
-  logic            [            1:0]                  stage_corr;
-  logic            [            1:0]                  stage_uncorr;
+  logic                                                wr_valid;
+  fth_stage_wr_t                                       wr;
+  logic                                                hand_valid;
+  fth_stage_hand_t                                     hand;
+  logic                                                fill_free;
+  logic                                                stage_ev_valid;
+  fth_llr_cand_t                                       stage_ev;
+  logic            [   NUM_BANKS-1:0]                  stage_busy;
+  logic            [   NUM_BANKS-1:0]                  bound;
+  logic            [             1:0]                  stage_corr;
+  logic            [             1:0]                  stage_uncorr;
 
   // Bank ports
   logic            [DRAIN_WRITES-1:0]                  drain_valid;
@@ -95,8 +95,8 @@ module fth_llr
   logic            [   NUM_BANKS-1:0]                  bank_rvalid;
   logic            [   NUM_BANKS-1:0]                  bank_uncorr;
   logic            [   NUM_BANKS-1:0]                  load_busy;
-  logic            [  CNT_INC_W-1:0]                  ecc_corr_r;
-  logic            [  CNT_INC_W-1:0]                  ecc_uncorr_r;
+  logic            [   CNT_INC_W-1:0]                  ecc_corr_r;
+  logic            [   CNT_INC_W-1:0]                  ecc_uncorr_r;
 
   // INPUT REGISTER
   // The port is closed in reset and during the scrub.
@@ -210,10 +210,8 @@ module fth_llr
   always_comb begin
     logic head_clash;
     logic next_clash;
-    head_clash = load_rd_valid[drain_bank] &&
-        (load_rd_addr[drain_bank][0] == drain_addr[0][0]);
-    next_clash = load_rd_valid[drain_bank] &&
-        (load_rd_addr[drain_bank][0] == drain_addr[1][0]);
+    head_clash = load_rd_valid[drain_bank] && (load_rd_addr[drain_bank][0] == drain_addr[0][0]);
+    next_clash = load_rd_valid[drain_bank] && (load_rd_addr[drain_bank][0] == drain_addr[1][0]);
     drain_grant[0] = drain_valid[0] && (drain_urgent || !head_clash);
     drain_grant[1] = drain_grant[0] && drain_valid[1] && !next_clash;
   end
@@ -230,8 +228,7 @@ module fth_llr
       logic [HALF_ADDR_W-1:0] addr;
 
       assign pick_next = drain_grant[1] && (drain_addr[1][0] == 1'(h));
-      assign half_we[b][h] = here &&
-          ((drain_grant[0] && drain_addr[0][0] == 1'(h)) || pick_next);
+      assign half_we[b][h] = here && ((drain_grant[0] && drain_addr[0][0] == 1'(h)) || pick_next);
       assign half_re[b][h] = load_grant[b] && (load_rd_addr[b][0] == 1'(h));
       assign addr = half_we[b][h] ? drain_addr[pick_next][BANK_ADDR_W-1:1] :
           load_rd_addr[b][BANK_ADDR_W-1:1];
@@ -338,10 +335,13 @@ module fth_llr
   // A candidate is written only before its event, and loaded only after it.
   for (genvar k = 0; k < DRAIN_WRITES; k++) begin : g_write_check
     a_write_before_ready :
-    assert property (drain_grant[k] |->
-      !ready_r[drain_bank][drain_addr[k][BANK_ADDR_W-1:WORD_W]])
-    else $error("fth_llr: write to candidate %0d of bank %0d after its event",
-                drain_addr[k][BANK_ADDR_W-1:WORD_W], drain_bank);
+    assert property (drain_grant[k] |-> !ready_r[drain_bank][drain_addr[k][BANK_ADDR_W-1:WORD_W]])
+    else
+      $error(
+          "fth_llr: write to candidate %0d of bank %0d after its event",
+          drain_addr[k][BANK_ADDR_W-1:WORD_W],
+          drain_bank
+      );
   end
 
   a_pair_halves :

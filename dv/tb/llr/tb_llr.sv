@@ -62,7 +62,7 @@ module tb_llr;
       logic [7:0] index;
       int half_word;
       half_word = bus.door_addr / 2;
-      addr  = 8'(half_word % MACRO_DEPTH);
+      addr = 8'(half_word % MACRO_DEPTH);
       index = 8'(bus.door_bit);
       case ({
         bus.door_bank[0], 1'(bus.door_addr % 2), 2'(half_word / MACRO_DEPTH)
