@@ -882,9 +882,9 @@ Each bank holds 2,048 words of 128 bits, split by word parity into two
 halves. A half is one ``fth_ram_sp`` of 1,024 words on four fakeram7_256x256
 macros, one row of the grid per 256 words, and word ``w`` of the bank is word
 ``w / 2`` of half ``w mod 2``. The two banks therefore take 16 macros.
-Candidate ``c`` owns bank words ``32c`` to ``32c + 31``. We store the received buffer of
-``min(E, N)`` values in transmission order, 16 to a word, so word ``w`` holds
-buffer positions ``16w`` to ``16w + 15``. When E exceeds N, position ``p``
+Candidate ``c`` owns bank words ``32c`` to ``32c + 31``. We store the
+received buffer of ``min(E, N)`` values in transmission order, 16 to a word,
+so word ``w`` holds buffer positions ``16w`` to ``16w + 15``. When E exceeds N, position ``p``
 holds the sum of received LLRs ``p``, ``p + N`` and so on. Lanes past the end
 of the buffer are written as 0 and never read back as data.
 
@@ -1000,8 +1000,9 @@ load goes next. Where the head is the last word of a candidate, the next
 candidate's first word can hold the load once more, so a load read waits at
 most two cycles in a row. Loads from the other bank never meet the drain.
 
-An uncorrectable error in a bank word sets ``o_load_err`` on every beat that
-takes an LLR from that word. At N = 512 that is one beat, and at N = 128 a
+Each half has its own SECDED check, and a load takes the data and the error
+flags of the half that it read. An uncorrectable error in a bank word sets
+``o_load_err`` on every beat that takes an LLR from that word. At N = 512 that is one beat, and at N = 128 a
 word holds four sub-blocks and can touch four beats. An uncorrectable error
 in a staging half makes the candidate's event ``CAND_MEM_ERROR``.
 
