@@ -843,10 +843,14 @@ class fth_top_tests;
   // are sent, so the span of a batch holds no wait for a bank, and the
   // engines load each candidate from the bank that is still filling.
   task t_ingest_rate();
+    localparam int SCRUB_CYCLES = 2048;  // deepest RAM wrapper, one word per cycle
     localparam int BIND_CYCLES = 2000;
     bit [AL_W-1:0] levels[] = '{AL_1, AL_2, AL_4, AL_8, AL_16};
     env.llr.stall_percent = 0;
     env.begin_test();
+    // begin_test resets the block and does not wait for the scrub, which
+    // holds off the descriptor fetch.
+    repeat (SCRUB_CYCLES) @(posedge env.ctl.clk);
     foreach (levels[l]) begin
       fth_job jobs[2];
       int cand_beats;
