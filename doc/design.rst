@@ -2957,7 +2957,7 @@ late_llrs       stale beats of 4 failed batches dropped
 llr_errors      8 hypotheses with HYP_LLR_ERROR
 abort           JOB_ABORTED with 60 of 64 hypotheses aborted
 ingest_rate     96 % and 99 % of cycles with a beat taken
-throughput      64 hypotheses finish 4,839 cycles after the last LLR, and
+throughput      64 hypotheses finish 4,750 cycles after the last LLR, and
                 one hypothesis of A = 140 at AL 8 or AL 16 alone takes 947
                 cycles from the last LLR to the record write
 reset           SCRUB_BUSY for 2,048 cycles, a doorbell during the scrub

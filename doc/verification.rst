@@ -197,9 +197,9 @@ hand-made descriptors, beats and decode results.
      - design review 9
      - passes on seed 1 (``make test-top_perf``)
 
-The throughput test measured 4,839 cycles from the last LLR until the 64
-hypotheses finished, and 947 cycles from the last LLR to the record write of
-one worst code.
+The throughput test measured 4,750 cycles from the last LLR until the 64
+hypotheses finished (4,839 before the LLR banks were split into halves), and
+947 cycles from the last LLR to the record write of one worst code.
 
 The ``perf`` tests give 9,402 cycles from the last LLR to the last record in
 the engine-bound case (a second frame takes up to 1,481 cycles from dispatch

@@ -102,7 +102,7 @@ clause.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 872 cycles (engine), 879 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
-| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,839 cycles decoding while LLRs arrive, 9,402 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
+| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,750 cycles decoding while LLRs arrive, 9,402 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
 | worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,388 cycles | `make test-top_perf` (perf_mixed) |
 | instruction-supply stalls in the engine-bound run | none stated | 3.6 % of frame cycles | `make test-top_perf` (perf_supply) |
 | LLR ingest at AL 1, 2, 4, 8 and 16 while four engines load from the bank being filled | 1 beat per cycle | 0.999 to 1.000 beats per cycle | `make test-llr` |
