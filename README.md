@@ -106,7 +106,7 @@ clause.
 | worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,388 cycles | `make test-top_perf` (perf_mixed) |
 | instruction-supply stalls in the engine-bound run | none stated | 3.6 % of frame cycles | `make test-top_perf` (perf_supply) |
 | LLR ingest at AL 1, 2, 4, 8 and 16 while four engines load from the bank being filled | 1 beat per cycle | 0.999 to 1.000 beats per cycle | `make test-llr` |
-| LLR ingest at the top level | 1 beat per cycle | 96 % and 99 % of cycles | `make test-top_main` (ingest_rate) |
+| LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 99 % or 100 % of cycles in both batches at AL 2 to 16 and in the second at AL 1; 66 % in the first AL 1 batch (known issues) | `make test-top_main` (ingest_rate) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
 | doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
@@ -131,6 +131,12 @@ No unit has been placed or routed.
 - The engine count is a package constant, and fth_llr, fth_srch and fth_csr
   do not build with fewer than four engines, so there is no reduced fth_top.
 - PE regrouping while fewer than eight paths live is not built.
+- In the last run of `make test-top_main`, `ingest_rate` failed on its first
+  AL 1 batch (66 % of cycles). The test sent that batch's beats 2,000 cycles
+  after submitting it, which fell before the descriptor fetch that follows
+  the reset scrub, so the span included the wait for the bank. The test now
+  waits out the scrub first and has not been run since. Every other batch of
+  the run took 99 % or 100 % of cycles.
 - The engine cycle model (`make cycles`) counts 910 cycles for the worst
   code, above the 900-cycle target, since the leaf statistics gained two
   pipeline registers for timing. It charges them to every leaf with splits,
