@@ -160,7 +160,8 @@ hand-made descriptors, beats and decode results.
        of a level are bound before their beats are sent. Each batch's beats
        must be taken at 95% of cycles or better.
      - design review 13
-     - passes on seed 1 (``make test-top_main``)
+     - failed on seed 1 in its first AL 1 batch (66 %), since changed to
+       wait out the reset scrub and not run again (README, known issues)
    * - ``reset``
      - Reset during a running batch, an ID read in the first cycle after
        reset, SCRUB_BUSY, a doorbell during the scrub, no descriptor fetch or
