@@ -878,11 +878,13 @@ fth_llr_pkg     search interface types, level tables, load chunk decode
 Storage
 ~~~~~~~
 
-Each bank is one ``fth_ram_sp`` of 2,048 words of 128 bits on
-fakeram7_2048x39 macros, four wide for the 137 code bits. Candidate ``c``
-owns words ``32c`` to ``32c + 31``. We store the received buffer of
-``min(E, N)`` values in transmission order, 16 to a word, so word ``w`` holds
-buffer positions ``16w`` to ``16w + 15``. When E exceeds N, position ``p``
+Each bank holds 2,048 words of 128 bits, split by word parity into two
+halves. A half is one ``fth_ram_sp`` of 1,024 words on four fakeram7_256x256
+macros, one row of the grid per 256 words, and word ``w`` of the bank is word
+``w / 2`` of half ``w mod 2``. The two banks therefore take 16 macros.
+Candidate ``c`` owns bank words ``32c`` to ``32c + 31``. We store the
+received buffer of ``min(E, N)`` values in transmission order, 16 to a word,
+so word ``w`` holds buffer positions ``16w`` to ``16w + 15``. When E exceeds N, position ``p``
 holds the sum of received LLRs ``p``, ``p + N`` and so on. Lanes past the end
 of the buffer are written as 0 and never read back as data.
 
@@ -905,16 +907,19 @@ because a pass is 32 words long. At most four 6-bit values meet in a sum, so
 8 bits hold it exactly (-128 to 124). The drain limits -128 to -127 on the
 way to the bank, which is the single limit that the arithmetic asks for.
 
-The drain reads one word a cycle into a four-entry queue, and the queue head
+The drain reads one word a cycle into a four-entry queue, and the queue
 writes the bank. It starts at word 0 in the cycle after the handover and
 waits only for a sum still in flight to the word it wants, so a new candidate
-can start filling as soon as the older half is read out. The candidate event
-leaves with the write of its last word.
+can start filling as soon as the older half is read out. The queue writes in
+word order. The head and the entry behind it may both write in one cycle
+when they are words of the same candidate, because consecutive words sit in
+opposite halves. The candidate event leaves with the write of its last word,
+so every word of the candidate has been written by then.
 
-The banks and halves need no scrub. A bank word is always written before it
-is read, because a load follows the candidate's event, and a staging word is
-written on the first pass before any add reads it. ``i_scrub_busy`` only
-keeps TREADY low.
+The bank halves and the staging halves do not rely on the scrub. A bank word
+is always written before it is read, because a load follows the candidate's
+event, and a staging word is written on the first pass before any add reads
+it. ``i_scrub_busy`` only keeps TREADY low.
 
 Ingest
 ~~~~~~
@@ -974,13 +979,30 @@ A load waits LOAD_GATHER + 1 cycles (LOAD_GATHER is 3) after its request is
 taken, and every waiting load with the same bank, candidate, N, mode and E
 starts with it. Sibling hypotheses are dispatched on consecutive cycles, so
 their loads start together, run in step, and share every bank read. The wait
-ends early when all four ports are busy. Each bank takes one access a cycle.
-Loads take turns round robin, and a read serves every port that wants the
-same sub-block of the same word. When the drain and the loads both want a
-bank they alternate, so neither waits more than a cycle for its turn.
+ends early when all four ports are busy. Each bank takes one load read a
+cycle. Loads take turns round robin, and a read serves every port that wants
+the same sub-block of the same word.
 
-An uncorrectable error in a bank word sets ``o_load_err`` on every beat that
-takes an LLR from that word. At N = 512 that is one beat, and at N = 128 a
+The read goes to the half of its word, and the drain writes beside it on the
+other half. When a drain write and the load read want the same half, the
+rule depends on the drain queue:
+
+- With one word queued, the load reads first and the write waits.
+- With two words queued, the head writes first and the load waits. The word
+  behind the head writes in the same cycle on the other half, unless the
+  load reads that half or the head is the last word of its candidate.
+
+The queue therefore never holds more than two words, the drain never waits
+for queue space, and ingest keeps one beat a cycle while the engines load
+from the bank being filled. A load read that loses to the head usually
+frees the word behind it too, so the queue falls back to one word and the
+load goes next. Where the head is the last word of a candidate, the next
+candidate's first word can hold the load once more, so a load read waits at
+most two cycles in a row. Loads from the other bank never meet the drain.
+
+Each half has its own SECDED check, and a load takes the data and the error
+flags of the half that it read. An uncorrectable error in a bank word sets
+``o_load_err`` on every beat that takes an LLR from that word. At N = 512 that is one beat, and at N = 128 a
 word holds four sub-blocks and can touch four beats. An uncorrectable error
 in a staging half makes the candidate's event ``CAND_MEM_ERROR``.
 
@@ -1075,33 +1097,70 @@ close     a close in mid-candidate, with the rest of the batch dropped
 queue     a bound batch closed before its turn, a full outcome queue
 rate      64 candidates of each level at full rate while four engines load
           back to back, first from the same bank and then from the other
-bit flip  single and double flips through the macro backdoor in a bank,
-          with the error beats predicted from the model's rate-matching
-          index, and in a staging half during an AL 16 sum
+bit flip  single and double flips through the macro backdoor in both
+          halves of a bank, with the error beats predicted from the model's
+          rate-matching index, and in a staging half during an AL 16 sum
 latency   one load alone at each N, then four sibling loads one cycle apart
 reset     reset in mid-stream and mid-load, TREADY low through the scrub, a
           beat taken in the first cycle after it, a sequence restart
 ========  ====================================================================
 
-===============================================  =============================
-result                                           value
-===============================================  =============================
-ingest at AL 16, engines loading the same bank   1.000 beats a cycle
-ingest at AL 8, engines loading the same bank    0.853 beats a cycle
-ingest at AL 1 to 4, loads on the same bank      0.52 beats a cycle
-ingest at every level, loads on the other bank   0.999 to 1.000 beats a cycle
-load alone, request to last beat                 40 cycles at every N
-four sibling loads one cycle apart               40 cycles each
-===============================================  =============================
+======================================  ========================================
+result                                  value
+======================================  ========================================
+ingest at every level, engines loading  0.999 to 1.000 beats a cycle
+the bank being filled
+ingest at every level, engines loading  0.999 to 1.000 beats a cycle
+the other bank
+loads that end during a same-bank       120, 142, 143, 149 and 128 cycles
+ingest, request to last beat, average   at AL 1, 2, 4, 8 and 16
+load alone, request to last beat        40 cycles at every N
+four sibling loads one cycle apart      40 cycles each
+======================================  ========================================
 
-Below AL 8 every beat is a bank write, so a bank that the engines load back
-to back gives the drain every other cycle and ingest falls to about half.
-Four engines load once per decode of several hundred cycles, so this is a
-stress case and not the expected traffic. The load-alone time is the request
-cycle, the four-cycle wait for siblings, 32 sub-block cycles and three
-pipeline cycles.
+Before the banks were split, the drain and the loads took turns on a
+one-port bank, and ingest from the bank being filled fell to 0.52 beats a
+cycle at AL 1 to 4 and 0.854 at AL 8. The loads that ended during those
+ingests took 149, 185, 177, 218 and 162 cycles on average at AL 1 to 16.
+Both sets of figures come from the same test, so the loads are still slowed
+by the drain but no longer slow it. A load waits for its turn among the four
+engines and for a clashing write, which explains most of the gap to the
+load-alone figure. The load-alone time is the request cycle, the four-cycle
+wait for siblings, 32 sub-block cycles and three pipeline cycles.
 
-The unit has not been synthesized or timed.
+Synthesis
+~~~~~~~~~
+
+``make synth DESIGN=fth_llr`` (ASAP7, 384 MHz, before placement, reset paths
+left to the placed design) gives these figures. The register-to-register
+figures come from a further report on the same netlist.
+
+==================================  ======================================
+result                              value
+==================================  ======================================
+standard cells                      37,913
+macros                              16 fakeram7_256x256 (banks) and 6
+                                    fakeregfile_32x46 (staging)
+area                                50,278.5 um2, 4,977.6 in cells
+largest inferred memory             32 x 5 bits, every one under 4,096
+worst setup slack, slow corner      +1.139 ns, no failing endpoint
+worst path                          ``i_load_req[54]`` to
+                                    ``u_load.chunk_r[63]``, 21 cells
+worst register to register          +1.293 ns, a load slot state through
+                                    the bank grant and SECDED encode to
+                                    a bank write data pin
+bank read to load rotate register   +1.361 ns
+==================================  ======================================
+
+The split costs macro area. The unit had 8 fakeram7_2048x39 macros and
+31,534 um2 before, and the banks now take 44,700 um2 of macros, about 3 % of
+fth_top. A half of 1,024 words would leave half of each fakeram7_2048x39
+empty (16 macros, 54,200 um2). fakeram7_256x256 pads the 137-bit code word
+to 256 bits but needs only four macros a half. Narrower macros waste less,
+at the price of many more instances: fakeram7_256x32 would take about
+28,100 um2 in 80 macros, and fakeram_256x64 about 33,700 um2 in 48. We kept
+the macro count low for placement. The choice is a parameter
+(``BANK_MACRO``) and the file lists of ``syn/config.mk``.
 
 fth_csr
 -------
@@ -2663,7 +2722,7 @@ design error. The wrappers have no new ports.
 fth_ras only counts. ``o_scrub_busy`` is set during reset and in the first
 ``SCRUB_CYCLES = 2048`` cycles after it, and fth_top keeps LLR TREADY low and
 descriptor fetches off while it is set. 2,048 is the depth of the deepest
-wrappers, the LLR banks and the program store, so the first access that
+wrapper, the program store, so the first access that
 fth_top lets through comes after every scrub has ended. A wrapper deeper than
 2,048 words needs a larger SCRUB_CYCLES.
 
@@ -2908,8 +2967,12 @@ decerr          2 batches with JOB_AXI_ERROR, the good batches after them
 late_llrs       stale beats of 4 failed batches dropped
 llr_errors      8 hypotheses with HYP_LLR_ERROR
 abort           JOB_ABORTED with 60 of 64 hypotheses aborted
-ingest_rate     96 % and 99 % of cycles with a beat taken
-throughput      64 hypotheses finish 4,839 cycles after the last LLR, and
+ingest_rate     99 % or 100 % of cycles with a beat taken in both batches
+                at AL 2, 4, 8 and 16 and the second at AL 1, 66 % in the
+                first AL 1 batch, whose span held the bank wait after the
+                reset scrub (the test was changed to wait out the scrub
+                and has not been run since)
+throughput      64 hypotheses finish 4,750 cycles after the last LLR, and
                 one hypothesis of A = 140 at AL 8 or AL 16 alone takes 947
                 cycles from the last LLR to the record write
 reset           SCRUB_BUSY for 2,048 cycles, a doorbell during the scrub
@@ -3134,6 +3197,10 @@ take. The run time covers synthesis and timing, and that of fth_top leaves
 out the fth_pe run that it joins. After the snapshot the row select of
 ``fth_ram_grid`` was written again for lint, with the same logic.
 
+The fth_llr row was measured again, alone, after its banks were split into
+halves (``fth_llr``, Storage). fth_top has not been synthesized since, so its
+row still counts the 8 bank macros of before, where the split has 16.
+
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
                                                     ends
@@ -3141,8 +3208,8 @@ unit      cells    area (um2)    macros  WC slack   failing   run time
 fth_frz   94,997   26,453        4       0.897 ns   0         7 min 36 s
                    (12,905 in
                    cells)
-fth_llr   28,125   31,534        14      1.188 ns   0         2 min 59 s
-                   (3,825 in
+fth_llr   37,913   50,279        22      1.139 ns   0         11 min 0 s
+                   (4,978 in
                    cells)
 fth_csr   25,193   3,431         0       0.478 ns   0         55 s
 fth_dma   40,685   5,679         0       0.742 ns   0         1 min 48 s
@@ -3166,7 +3233,7 @@ fth_top   3,303,   596,705       115     0.109 ns   0         24 min
 unit      worst path (cells of logic)
 ========  ==================================================================
 fth_frz   i_prog_cancel_valid[0] to o_prog_data[100] (10)
-fth_llr   i_load_req[22] to u_load.chunk_r[30] (16)
+fth_llr   i_load_req[54] to u_load.chunk_r[63] (21)
 fth_csr   i_paddr[10] to o_prdata[1] (18)
 fth_dma   i_esr[9] to o_sstat_ready (12)
 fth_srch  i_scand[12] to u_accept.hyp_count_r[8] (23)

@@ -155,10 +155,13 @@ hand-made descriptors, beats and decode results.
      - abort under load
      - passes on seed 1 (``make test-top_main``)
    * - ``ingest_rate``
-     - Two batches of 32 AL 16 candidates at full rate while engines load.
-       Each batch's beats must be taken at 95% of cycles or better.
+     - Two batches of 32 candidates at each of AL 1, 2, 4, 8 and 16 at full
+       rate while the engines load from the bank being filled. Both batches
+       of a level are bound before their beats are sent. Each batch's beats
+       must be taken at 95% of cycles or better.
      - design review 13
-     - passes on seed 1 (``make test-top_main``)
+     - failed on seed 1 in its first AL 1 batch (66 %), since changed to
+       wait out the reset scrub and not run again (README, known issues)
    * - ``reset``
      - Reset during a running batch, an ID read in the first cycle after
        reset, SCRUB_BUSY, a doorbell during the scrub, no descriptor fetch or
@@ -195,9 +198,9 @@ hand-made descriptors, beats and decode results.
      - design review 9
      - passes on seed 1 (``make test-top_perf``)
 
-The throughput test measured 4,839 cycles from the last LLR until the 64
-hypotheses finished, and 947 cycles from the last LLR to the record write of
-one worst code.
+The throughput test measured 4,750 cycles from the last LLR until the 64
+hypotheses finished (4,839 before the LLR banks were split into halves), and
+947 cycles from the last LLR to the record write of one worst code.
 
 The ``perf`` tests give 9,402 cycles from the last LLR to the last record in
 the engine-bound case (a second frame takes up to 1,481 cycles from dispatch
