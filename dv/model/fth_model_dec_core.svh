@@ -32,6 +32,7 @@ class fth_dec_model;
 
   bit [RNTI_W-1:0] rnti_list[MAX_RNTIS];
   fth_dec_result result;
+  bit early_stop = 1'b1;  // cleared by studies that need every final path
 
   // PROGRAM
   static function void compile(fth_code c, output bit [31:0] entries[$]);
@@ -401,7 +402,7 @@ class fth_dec_model;
           // Early stop, except after the last leaf where the final choice decides
           all_failed = 1'b1;
           for (int l = 0; l < live; l++) all_failed &= path[l].failed;
-          if (all_failed && entries[pc][31:28] != OP_END) begin
+          if (early_stop && all_failed && entries[pc][31:28] != OP_END) begin
             result.code = HYP_EARLY_STOP;
             result.stop_leaf = int'(ins.leaf);
             result.cbits = new[c.k];

@@ -80,8 +80,35 @@ module tb_accuracy;
     return text;
   endfunction
 
+  // FINAL PATHS
+  // One metric:check pair per final path. The check value holds the eight
+  // unmasked CRC syndrome bits above the 16 masked ones, arranged so that a
+  // path passes when the upper byte is zero and the lower 16 bits equal an
+  // enabled RNTI.
+  function automatic string path_text(fth_code c);
+    string text;
+    int position[];
+    position = new[c.k];
+    foreach (c.dci_ilv[i]) position[c.dci_ilv[i]] = i;
+    text = "";
+    for (int l = 0; l < model.live; l++) begin
+      bit [7:0] unmasked;
+      bit [15:0] masked;
+      for (int m = 0; m < DCI_CRC_LEN; m++) begin
+        bit value;
+        value = model.path[l].cbits[position[c.a+m]] ^ model.path[l].syndrome[m];
+        if (m < DCI_CRC_LEN - DCI_MASK_LEN) unmasked[m] = value;
+        else masked[DCI_MASK_LEN-1-(m-(DCI_CRC_LEN-DCI_MASK_LEN))] = value;
+      end
+      text = {text, (l == 0) ? "" : ",", $sformatf("%0d:%06h", model.path[l].metric,
+                                                    {unmasked, masked})};
+    end
+    return text;
+  endfunction
+
   // FRAME LOOP
-  // Input lines: id A AL threshold rntis llrs. Output lines: id outcome rnti metric payload.
+  // Input lines: id A AL threshold rntis llrs. Output lines: id outcome rnti metric payload,
+  // and with +paths the final paths of a decode run without early stop.
   initial begin
     string in_path;
     string out_path;
@@ -89,6 +116,7 @@ module tb_accuracy;
     int out_fd;
     int line_number;
     int frames;
+    bit paths;
 
     if (!$value$plusargs("frames=%s", in_path)) $fatal(1, "tb_accuracy: +frames= is missing");
     if (!$value$plusargs("results=%s", out_path)) $fatal(1, "tb_accuracy: +results= is missing");
@@ -97,6 +125,8 @@ module tb_accuracy;
     out_fd = $fopen(out_path, "w");
     if (out_fd == 0) $fatal(1, "tb_accuracy: cannot write %0s", out_path);
     model = new();
+    paths = $test$plusargs("paths");
+    model.early_stop = !paths;
     line_number = 0;
     frames = 0;
 
@@ -135,8 +165,13 @@ module tb_accuracy;
       end
 
       result = model.decode(c, rate_recover(c, rx), list, 8'hff, threshold);
-      $fdisplay(out_fd, "%0s %0d %0d %0d %0s", words[0], int'(result.code), result.rnti_idx,
-                result.metric, bit_text(result.payload));
+      if (paths) begin
+        $fdisplay(out_fd, "%0s %0d %0d %0d %0s %0s", words[0], int'(result.code),
+                  result.rnti_idx, result.metric, bit_text(result.payload), path_text(c));
+      end else begin
+        $fdisplay(out_fd, "%0s %0d %0d %0d %0s", words[0], int'(result.code), result.rnti_idx,
+                  result.metric, bit_text(result.payload));
+      end
       frames++;
     end
 
