@@ -21,7 +21,13 @@ CRC_LEN = 24
 MASK_LEN = 16
 LLR_MIN = -32
 LLR_MAX = 31
-SHIPPED_THRESHOLD = 4095  # reset value of THR_AL1 to THR_AL16
+PM_MAX = 4095
+LEVELS = (1, 2, 4, 8, 16)
+# Reset values of THR_AL1 to THR_AL16
+SHIPPED_THRESHOLDS = {1: 4095, 2: 4095, 4: 4095, 8: 4095, 16: 4095}
+# One final path passes the eight unmasked CRC bits and matches one of the
+# distinct RNTIs on the 16 masked ones.
+PATH_PASS_PROBABILITY = RNTI_COUNT * 2.0 ** -CRC_LEN
 TARGET_BLER = 1e-2
 GAP_LIMIT_DB = 0.25
 MIN_ERRORS_NEAR_TARGET = 100
@@ -30,11 +36,19 @@ FALSE_ALARM_LIMIT = 1
 SHORTENED_LLR = 1e3
 
 OUTCOMES = {0: "detected", 1: "crc_fail", 2: "early_stop", 3: "threshold"}
+DETECTED = 0
+CRC_FAIL = 1
+THRESHOLD = 3
 
 # A = 100 at AL 2 shortens a 256-bit code, A = 64 at AL 4 punctures a 512-bit
 # code and A = 140 at AL 8 repeats 352 bits of a 512-bit code, so the three
 # points cover every rate-matching mode and the largest payload.
 CODE_POINTS = ((100, 2), (64, 4), (140, 8))
+
+# The largest legal payload of each level, and the Es/N0 of its BLER 1e-2 on
+# the model from short runs. Noise-only hypotheses and the metric study of
+# correct decodes use these points.
+LEVEL_POINTS = {1: (84, 6.2), 2: (140, 1.9), 4: (140, -2.7), 8: (140, -5.9), 16: (140, -8.8)}
 
 
 # CODE CONSTRUCTION
@@ -280,45 +294,59 @@ def write_frames(path, code, rntis, quantized, threshold):
                          f"{values.tobytes().hex()}\n")
 
 
-def read_results(path, frames, a_bits):
+def read_results(path, frames, a_bits, paths=False):
+    """Model results, and with paths the metric and CRC check value of every final path."""
     outcome = np.zeros(frames, dtype=int)
     rnti_index = np.zeros(frames, dtype=int)
     metric = np.zeros(frames, dtype=int)
     payload = np.zeros((frames, a_bits), dtype=int)
+    path_metric = np.zeros((frames, LIST_SIZE), dtype=int)
+    path_check = np.zeros((frames, LIST_SIZE), dtype=np.int64)
     seen = 0
     with open(path, encoding="ascii") as handle:
         for line in handle:
             words = line.split()
-            if len(words) != 5 or not words[0].startswith("f") or len(words[4]) != a_bits:
+            if len(words) != 5 + paths or not words[0].startswith("f") or \
+                    len(words[4]) != a_bits:
                 sys.exit(f"accuracy: unparsed result line {line.strip()!r} in {path}")
             index = int(words[0][1:])
             outcome[index] = int(words[1])
             rnti_index[index] = int(words[2])
             metric[index] = int(words[3])
             payload[index] = [int(b) for b in words[4]]
+            if paths:
+                pairs = [item.split(":") for item in words[5].split(",")]
+                if len(pairs) != LIST_SIZE or any(len(pair) != 2 for pair in pairs):
+                    sys.exit(f"accuracy: unparsed final paths {words[5]!r} in {path}")
+                path_metric[index] = [int(pair[0]) for pair in pairs]
+                path_check[index] = [int(pair[1], 16) for pair in pairs]
             seen += 1
     if seen != frames:
         sys.exit(f"accuracy: {path} holds {seen} results for {frames} frames")
+    if paths:
+        return outcome, rnti_index, metric, payload, path_metric, path_check
     return outcome, rnti_index, metric, payload
 
 
-def start_model(harness, work, tag, code, rntis, quantized, threshold):
+def start_model(harness, work, tag, code, rntis, quantized, threshold, paths=False):
     frame_path = os.path.join(work, f"{tag}.frames")
     result_path = os.path.join(work, f"{tag}.results")
     write_frames(frame_path, code, rntis, quantized, threshold)
     log = open(os.path.join(work, f"{tag}.log"), "w", encoding="ascii")
-    process = subprocess.Popen([harness, f"+frames={frame_path}", f"+results={result_path}"],
-                               stdout=log, stderr=subprocess.STDOUT)
-    return process, log, result_path
+    command = [harness, f"+frames={frame_path}", f"+results={result_path}"]
+    if paths:
+        command.append("+paths")
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+    return process, log, result_path, paths
 
 
 def finish_model(job, frames, a_bits):
-    process, log, result_path = job
+    process, log, result_path, paths = job
     status = process.wait()
     log.close()
     if status != 0:
         sys.exit(f"accuracy: harness exited with {status}, see {log.name}")
-    results = read_results(result_path, frames, a_bits)
+    results = read_results(result_path, frames, a_bits, paths)
     os.remove(result_path)
     os.remove(result_path[:-len(".results")] + ".frames")
     return results
@@ -331,18 +359,24 @@ def run_chunk(args, code, es_n0_db, frames, seed, tag):
     """Decodes one chunk of frames on the model and the floating-point baseline at once."""
     rng = np.random.default_rng(seed)
     payload, rntis, sent, llr, quantized = make_frames(code, es_n0_db, frames, rng, args.scale)
-    job = start_model(args.harness, args.work, tag, code, rntis, quantized, SHIPPED_THRESHOLD)
+    job = start_model(args.harness, args.work, tag, code, rntis, quantized,
+                      SHIPPED_THRESHOLDS[code.level])
 
     detected, decided, rnti_index = ListDecoder(code).decode(code.recover(llr), rntis)
     float_error = ~(detected & (decided == payload).all(axis=1) & (rnti_index == sent))
 
     outcome, model_rnti, metric, model_payload = finish_model(job, frames, code.a)
-    model_error = ~((outcome == 0) & (model_payload == payload).all(axis=1) & (model_rnti == sent))
-    return model_error, float_error, metric[~model_error]
+    right = (model_payload == payload).all(axis=1) & (model_rnti == sent)
+    model_error = ~((outcome == DETECTED) & right)
+    # The threshold only relabels a CRC pass, so the same frames give the
+    # figure without it.
+    open_error = ~(((outcome == DETECTED) | (outcome == THRESHOLD)) & right)
+    return model_error, open_error, float_error, metric
 
 
 def run_point(args, code, es_n0_db, frames, seed_base):
     model_errors = []
+    open_errors = []
     float_errors = []
     metrics = []
     done = 0
@@ -352,13 +386,28 @@ def run_point(args, code, es_n0_db, frames, seed_base):
         seed = [args.seed, code.a, code.level, int(round(es_n0_db * 1000)) + 100000, chunk_index,
                 seed_base]
         tag = f"{code.name}_{es_n0_db:+.3f}_{seed_base}_{chunk_index}"
-        model_error, float_error, metric = run_chunk(args, code, es_n0_db, count, seed, tag)
+        model_error, open_error, float_error, metric = run_chunk(args, code, es_n0_db, count,
+                                                                 seed, tag)
         metrics.append(metric)
         model_errors.append(model_error)
+        open_errors.append(open_error)
         float_errors.append(float_error)
         done += count
         chunk_index += 1
-    return np.concatenate(model_errors), np.concatenate(float_errors), np.concatenate(metrics)
+    return (np.concatenate(model_errors), np.concatenate(open_errors),
+            np.concatenate(float_errors), np.concatenate(metrics))
+
+
+def halving_threshold(report, level):
+    """Largest threshold with at most half of the level's noise-only final paths at or below."""
+    for entry in report.get("false_alarm", {}).get("levels", []):
+        if entry["level"] == level:
+            counts = np.zeros(PM_MAX + 1, dtype=np.int64)
+            for value, count in entry["histogram"].items():
+                counts[int(value)] = count
+            below = np.flatnonzero(np.cumsum(counts) <= 0.5 * counts.sum())
+            return int(below[-1]) if len(below) else None
+    return None
 
 
 def crossing(snrs, blers):
@@ -423,7 +472,7 @@ def self_check(args, code, rng):
     check_encoder(code, rng)
     payload, rntis, sent, llr, quantized = make_frames(code, 30.0, 16, rng, args.scale)
     job = start_model(args.harness, args.work, f"{code.name}_noiseless", code, rntis, quantized,
-                      SHIPPED_THRESHOLD)
+                      SHIPPED_THRESHOLDS[code.level])
     detected, decided, rnti_index = ListDecoder(code).decode(code.recover(llr), rntis)
     outcome, model_rnti, _, model_payload = finish_model(job, 16, code.a)
     float_ok = detected.all() and (decided == payload).all() and (rnti_index == sent).all()
@@ -474,29 +523,40 @@ def cross_check(args, code, report):
 def bler_study(args, code, report):
     snrs = [float(s) for s in args.snrs[code.name]]
     entry = {"code": code.name, "a": code.a, "al": code.level, "e": code.e, "n": code.n,
-             "k": code.k, "mode": gv.MODE_LETTER[code.mode], "points": []}
+             "k": code.k, "mode": gv.MODE_LETTER[code.mode],
+             "threshold": SHIPPED_THRESHOLDS[code.level], "points": []}
     model_sets = []
+    open_sets = []
     float_sets = []
+    metric_sets = []
     for index, es_n0_db in enumerate(snrs):
         start = time.time()
-        model_errors, float_errors, metrics = run_point(args, code, es_n0_db, args.frames, index)
+        model_errors, open_errors, float_errors, metrics = run_point(args, code, es_n0_db,
+                                                                     args.frames, index)
         model_sets.append(model_errors)
+        open_sets.append(open_errors)
         float_sets.append(float_errors)
+        metric_sets.append(metrics)
+        metrics = metrics[~open_errors]
         point = {"es_n0_db": es_n0_db,
                  "eb_n0_db": es_n0_db + 10 * math.log10(code.e / code.a),
                  "frames": int(len(model_errors)), "model_errors": int(model_errors.sum()),
+                 "open_errors": int(open_errors.sum()),
                  "float_errors": int(float_errors.sum()),
                  "detected_metric_max": int(metrics.max()),
                  "detected_metric_p999": float(np.percentile(metrics, 99.9)),
                  "seconds": round(time.time() - start, 1)}
         entry["points"].append(point)
-        print(f"accuracy: {code.name} Es/N0 {es_n0_db:+.2f} dB: model {point['model_errors']}, "
-              f"baseline {point['float_errors']} errors in {point['frames']} frames "
+        print(f"accuracy: {code.name} Es/N0 {es_n0_db:+.2f} dB: model {point['model_errors']} "
+              f"({point['open_errors']} without the threshold), baseline "
+              f"{point['float_errors']} errors in {point['frames']} frames "
               f"({point['seconds']} s)", flush=True)
 
     rng = np.random.default_rng([args.seed, code.a, 7])
     gap, model_at, float_at, low, high = gap_with_spread(snrs, model_sets, float_sets, rng,
                                                          args.bootstrap)
+    open_gap, open_at, _, open_low, open_high = gap_with_spread(snrs, open_sets, float_sets, rng,
+                                                                args.bootstrap)
     frames = [len(m) for m in model_sets]
     entry["model_es_n0_db"] = model_at
     entry["float_es_n0_db"] = float_at
@@ -507,6 +567,23 @@ def bler_study(args, code, report):
     entry["gap_db"] = gap
     entry["gap_low_db"] = low
     entry["gap_high_db"] = high
+    entry["open_es_n0_db"] = open_at
+    entry["open_gap_db"] = open_gap
+    entry["open_gap_low_db"] = open_low
+    entry["open_gap_high_db"] = open_high
+
+    # The same frames at the threshold that would halve the expected
+    # false-detection rate of this level
+    halving = halving_threshold(report, code.level)
+    entry["halving_threshold"] = halving
+    if halving is not None:
+        half_sets = [e | (m > halving) for e, m in zip(open_sets, metric_sets)]
+        half_gap, _, _, half_low, half_high = gap_with_spread(snrs, half_sets, float_sets, rng,
+                                                              args.bootstrap)
+        entry["halving_gap_db"] = half_gap
+        entry["halving_gap_low_db"] = half_low
+        entry["halving_gap_high_db"] = half_high
+        entry["halving_errors"] = [int(e.sum()) for e in half_sets]
     near = [p for p in entry["points"]
             if 0.3 * TARGET_BLER <= p["model_errors"] / p["frames"] <= 3 * TARGET_BLER]
     entry["min_errors_near_target"] = min(
@@ -515,55 +592,199 @@ def bler_study(args, code, report):
     write_report(args, report)
 
 
-def false_alarm_study(args, codes, report):
-    """Noise-only hypotheses on two harness processes, split evenly over the code points."""
-    shares = [args.hypotheses // len(codes) + (index < args.hypotheses % len(codes))
-              for index in range(len(codes))]
-    entry = {"hypotheses": 0, "threshold": SHIPPED_THRESHOLD, "rntis": RNTI_COUNT, "codes": []}
-    for code, per_code in zip(codes, shares):
-        es_n0_db = args.noise_es_n0[code.name]
-        counts = {name: 0 for name in list(OUTCOMES.values()) + ["other"]}
-        metrics = []
-        start = time.time()
-        done = 0
-        chunk_index = 0
-        while done < per_code:
-            jobs = []
-            for _ in range(2):
-                count = min(args.fa_chunk, per_code - done)
-                if count <= 0:
-                    break
-                rng = np.random.default_rng([args.seed, code.a, code.level, 99, chunk_index])
-                _, rntis, _, _, quantized = make_frames(code, es_n0_db, count, rng, args.scale,
-                                                        noise_only=True)
-                tag = f"noise_{code.name}_{chunk_index}"
-                jobs.append((start_model(args.harness, args.work, tag, code, rntis, quantized,
-                                         SHIPPED_THRESHOLD), count))
-                done += count
-                chunk_index += 1
-            for job, count in jobs:
-                outcome, _, metric, _ = finish_model(job, count, code.a)
-                for value, name in OUTCOMES.items():
-                    counts[name] += int((outcome == value).sum())
-                counts["other"] += int((outcome > max(OUTCOMES)).sum())
-                metrics += [int(m) for m in metric[(outcome == 0) | (outcome == 3)]]
-            elapsed = time.time() - start
-            if args.budget and time.time() - args.started > args.budget:
-                break
-        code_entry = {"code": code.name, "es_n0_db": es_n0_db, "hypotheses": done,
-                      "counts": counts, "crc_pass_metrics": metrics,
-                      "seconds": round(elapsed, 1)}
-        entry["codes"].append(code_entry)
-        entry["hypotheses"] += done
-        print(f"accuracy: noise only {code.name}: {done} hypotheses, {counts} "
-              f"({code_entry['seconds']} s)", flush=True)
-        report["false_alarm"] = entry
-        write_report(args, report)
-    entry["detected"] = sum(c["counts"]["detected"] for c in entry["codes"])
-    entry["crc_passed"] = entry["detected"] + sum(c["counts"]["threshold"]
-                                                  for c in entry["codes"])
+# THRESHOLD STUDIES
+
+
+def run_parallel(args, code, chunks, make_chunk, threshold, paths):
+    """Runs chunks on up to args.processes harness processes and yields each one's results."""
+    pending = list(range(chunks))
+    while pending:
+        jobs = []
+        for chunk_index in pending[:args.processes]:
+            data, quantized, rntis, count = make_chunk(chunk_index)
+            tag = f"{'paths' if paths else 'metric'}_{code.name}_{chunk_index}"
+            jobs.append((start_model(args.harness, args.work, tag, code, rntis, quantized,
+                                     threshold, paths), data, count))
+        pending = pending[args.processes:]
+        for job, data, count in jobs:
+            yield data, finish_model(job, count, code.a)
+
+
+def chunk_sizes(total, chunk):
+    return [min(chunk, total - start) for start in range(0, total, chunk)]
+
+
+def histogram_summary(counts):
+    """Quantiles of a metric histogram, and its range."""
+    total = int(counts.sum())
+    if total == 0:
+        return {"count": 0}
+    cumulative = np.cumsum(counts)
+    summary = {"count": total, "min": int(np.flatnonzero(counts)[0]),
+               "max": int(np.flatnonzero(counts)[-1])}
+    for quantile in (0.001, 0.01, 0.1, 0.5, 0.9, 0.99, 0.999):
+        summary[f"p{quantile * 100:g}"] = int(np.searchsorted(cumulative, quantile * total))
+    return summary
+
+
+def sparse(counts):
+    return {int(value): int(counts[value]) for value in np.flatnonzero(counts)}
+
+
+def false_alarm_study(args, report):
+    """Noise-only hypotheses at each level, decoded to the end without early stop.
+
+    Every final path is kept with its metric and CRC check value, so the
+    expected false-detection rate at any threshold follows from the metric
+    histogram, and the check values test the pass probability of a path.
+    """
+    entry = {"rntis": RNTI_COUNT, "path_pass_probability": PATH_PASS_PROBABILITY,
+             "hypotheses": 0, "levels": []}
     report["false_alarm"] = entry
+    for level in LEVELS:
+        a_bits, es_n0_db = LEVEL_POINTS[level]
+        code = DciCode(a_bits, level)
+        threshold = SHIPPED_THRESHOLDS[level]
+        counts = {name: 0 for name in list(OUTCOMES.values()) + ["other"]}
+        histogram = np.zeros(PM_MAX + 1, dtype=np.int64)
+        zero_top = {8: 0, 12: 0, 16: 0}
+        unmasked_below = 0
+        passed_metrics = []
+        disagree = 0
+        start = time.time()
+        sizes = chunk_sizes(args.hypotheses, args.fa_chunk)
+
+        def make_chunk(chunk_index):
+            rng = np.random.default_rng([args.seed, code.a, code.level, 99, chunk_index])
+            _, rntis, _, _, quantized = make_frames(code, es_n0_db, sizes[chunk_index], rng,
+                                                    args.scale, noise_only=True)
+            return rntis, quantized, rntis, sizes[chunk_index]
+
+        for rntis, results in run_parallel(args, code, len(sizes), make_chunk,
+                                                  threshold, True):
+            outcome, _, metric, _, path_metric, path_check = results
+            frames = len(outcome)
+            for value, name in OUTCOMES.items():
+                counts[name] += int((outcome == value).sum())
+            counts["other"] += int((outcome > max(OUTCOMES)).sum())
+            histogram += np.bincount(path_metric.ravel(), minlength=PM_MAX + 1)[:PM_MAX + 1]
+            for bits in zero_top:
+                zero_top[bits] += int(((path_check >> (CRC_LEN - bits)) == 0).sum())
+            unmasked_zero = (path_check >> MASK_LEN) == 0
+            unmasked_below += int((unmasked_zero & (path_metric <= threshold)).sum())
+
+            # Final choice from the paths against the model's outcome
+            matches = ((path_check & 0xFFFF)[:, :, None] == rntis[:, None, :]).any(axis=2)
+            passed = unmasked_zero & matches
+            passed_metrics += [int(m) for m in path_metric[passed]]
+            best = np.where(passed, path_metric, PM_MAX + 1).min(axis=1)
+            any_pass = passed.any(axis=1)
+            expected_outcome = np.where(any_pass, np.where(best <= threshold, DETECTED, THRESHOLD),
+                                        CRC_FAIL)
+            wrong = (outcome != expected_outcome) | (any_pass & (metric != best))
+            disagree += int(wrong.sum())
+            if time.time() - args.started > args.budget > 0:
+                break
+
+        done = sum(counts.values())
+        paths = int(histogram.sum())
+        below = int(histogram[:threshold + 1].sum())
+        fraction = below / paths if paths else None
+        level_entry = {
+            "level": level, "code": code.name, "es_n0_db": es_n0_db, "threshold": threshold,
+            "hypotheses": done, "counts": counts, "final_paths": paths,
+            "paths_at_or_below_threshold": below, "fraction_at_or_below": fraction,
+            "expected_open": PATH_PASS_PROBABILITY * paths / max(done, 1),
+            "expected_shipped": PATH_PASS_PROBABILITY * below / max(done, 1),
+            "zero_top": {str(bits): value for bits, value in zero_top.items()},
+            "unmasked_zero_at_or_below": unmasked_below,
+            "passed_paths": len(passed_metrics), "passed_metrics": passed_metrics,
+            "outcome_disagreements": disagree, "metrics": histogram_summary(histogram),
+            "histogram": sparse(histogram), "seconds": round(time.time() - start, 1)}
+        entry["levels"].append(level_entry)
+        entry["hypotheses"] += done
+        print(f"accuracy: noise only AL {level} ({code.name}, Es/N0 {es_n0_db:+.2f} dB): "
+              f"{done} hypotheses, {counts}, {len(passed_metrics)} final paths passed the CRC, "
+              f"{below} of {paths} final paths at or below {threshold}, expected "
+              f"{level_entry['expected_shipped'] * FALSE_ALARM_HYPOTHESES:.3f} detections in "
+              f"{FALSE_ALARM_HYPOTHESES} ({level_entry['expected_open'] * FALSE_ALARM_HYPOTHESES:.3f}"
+              f" without the threshold) ({level_entry['seconds']} s)", flush=True)
+        write_report(args, report)
+    entry["detected"] = sum(level["counts"]["detected"] for level in entry["levels"])
+    entry["crc_passed"] = entry["detected"] + sum(level["counts"]["threshold"]
+                                                  for level in entry["levels"])
     write_report(args, report)
+
+
+def metric_study(args, report):
+    """Winner metrics of correct decodes at each level point, on the model alone."""
+    entry = {"levels": []}
+    report["metric"] = entry
+    for level in LEVELS:
+        a_bits, es_n0_db = LEVEL_POINTS[level]
+        code = DciCode(a_bits, level)
+        threshold = SHIPPED_THRESHOLDS[level]
+        histogram = np.zeros(PM_MAX + 1, dtype=np.int64)
+        errors = 0
+        start = time.time()
+        sizes = chunk_sizes(args.metric_frames, args.fa_chunk)
+
+        def make_chunk(chunk_index):
+            rng = np.random.default_rng([args.seed, code.a, code.level, 55, chunk_index])
+            payload, rntis, sent, _, quantized = make_frames(code, es_n0_db, sizes[chunk_index],
+                                                             rng, args.scale)
+            return (payload, sent), quantized, rntis, sizes[chunk_index]
+
+        for (payload, sent), results in run_parallel(args, code, len(sizes), make_chunk,
+                                                        PM_MAX, False):
+            outcome, rnti_index, metric, decided = results
+            right = ((outcome == DETECTED) & (decided == payload).all(axis=1) &
+                     (rnti_index == sent))
+            errors += int((~right).sum())
+            histogram += np.bincount(metric[right], minlength=PM_MAX + 1)[:PM_MAX + 1]
+
+        frames = sum(sizes)
+        rejected = int(histogram[threshold + 1:].sum())
+        level_entry = {
+            "level": level, "code": code.name, "es_n0_db": es_n0_db, "threshold": threshold,
+            "frames": frames, "errors_open": errors, "rejected": rejected,
+            "bler_open": errors / frames, "bler_shipped": (errors + rejected) / frames,
+            "metrics": histogram_summary(histogram), "histogram": sparse(histogram),
+            "seconds": round(time.time() - start, 1)}
+        entry["levels"].append(level_entry)
+        print(f"accuracy: correct decodes AL {level} ({code.name}, Es/N0 {es_n0_db:+.2f} dB): "
+              f"BLER {level_entry['bler_open']:.4f} without the threshold, "
+              f"{level_entry['bler_shipped']:.4f} at {threshold}, metrics "
+              f"{level_entry['metrics']} ({level_entry['seconds']} s)", flush=True)
+        write_report(args, report)
+
+
+def threshold_summary(report):
+    """Per level, the largest threshold that halves the expected rate, and what it rejects."""
+    noise = {level["level"]: level for level in report.get("false_alarm", {}).get("levels", [])}
+    correct = {level["level"]: level for level in report.get("metric", {}).get("levels", [])}
+    lines = []
+    for level in LEVELS:
+        if level not in noise or level not in correct:
+            continue
+        counts = np.zeros(PM_MAX + 1, dtype=np.int64)
+        for value, count in noise[level]["histogram"].items():
+            counts[int(value)] = count
+        kept = np.zeros(PM_MAX + 1, dtype=np.int64)
+        for value, count in correct[level]["histogram"].items():
+            kept[int(value)] = count
+        fraction = np.cumsum(counts) / max(counts.sum(), 1)
+        halving = np.flatnonzero(fraction <= 0.5)
+        if len(halving) == 0:
+            lines.append(f"accuracy: AL {level}: no threshold halves the expected rate, "
+                         f"{fraction[0]:.3f} of final paths have metric 0")
+            continue
+        value = int(halving[-1])
+        rejected = kept[value + 1:].sum() / max(correct[level]["frames"], 1)
+        lines.append(f"accuracy: AL {level}: threshold {value} halves the expected rate "
+                     f"({fraction[value]:.3f} of final paths at or below) and rejects "
+                     f"{rejected:.4f} of all frames as correct decodes above it")
+    return lines
 
 
 def write_report(args, report):
@@ -585,27 +806,58 @@ def verdict(report, args):
         failed |= not ok
         lines.append(
             f"accuracy: {'PASS' if ok else 'FAIL'} {entry['code']} (N {entry['n']}, mode "
-            f"{entry['mode']}): model {show(entry['model_es_n0_db'])} dB, baseline "
-            f"{show(entry['float_es_n0_db'])} dB Es/N0 at BLER 1e-2, gap "
-            f"{show(entry['gap_db'])} dB (95 % {show(entry['gap_low_db'])} to "
-            f"{show(entry['gap_high_db'])}), fewest errors near 1e-2 "
-            f"{entry['min_errors_near_target']}")
+            f"{entry['mode']}, threshold {entry['threshold']}): model "
+            f"{show(entry['model_es_n0_db'])} dB, baseline {show(entry['float_es_n0_db'])} dB "
+            f"Es/N0 at BLER 1e-2, gap {show(entry['gap_db'])} dB (95 % "
+            f"{show(entry['gap_low_db'])} to {show(entry['gap_high_db'])}), without the "
+            f"threshold {show(entry['open_gap_db'])} dB, at the halving threshold "
+            f"{entry['halving_threshold']} {show(entry.get('halving_gap_db'))} dB, fewest "
+            f"errors near 1e-2 {entry['min_errors_near_target']}")
     if not args.skip_bler and len(report["bler"]) < len(CODE_POINTS):
         failed = True
         lines.append(f"accuracy: FAIL {len(report['bler'])} code points run, "
                      f"{len(CODE_POINTS)} needed")
     if not args.skip_false_alarm:
         entry = report.get("false_alarm", {})
+        levels = entry.get("levels", [])
         run = entry.get("hypotheses", 0)
         detected = entry.get("detected")
         # A longer run keeps the same rate, one in 200,000.
         allowed = FALSE_ALARM_LIMIT * run // FALSE_ALARM_HYPOTHESES
-        ok = run >= FALSE_ALARM_HYPOTHESES and detected is not None and detected <= allowed
+        short = [level["level"] for level in levels
+                 if level["hypotheses"] < FALSE_ALARM_HYPOTHESES]
+        ok = len(levels) == len(LEVELS) and not short and detected is not None and \
+            detected <= allowed
         failed |= not ok
-        lines.append(f"accuracy: {'PASS' if ok else 'FAIL'} {run} noise-only hypotheses, "
+        expected = sum(level["expected_shipped"] * level["hypotheses"] for level in levels)
+        expected_open = sum(level["expected_open"] * level["hypotheses"] for level in levels)
+        lines.append(f"accuracy: {'PASS' if ok else 'FAIL'} {run} noise-only hypotheses at "
+                     f"{len(levels)} levels (short: {short or 'none'}), "
                      f"{entry.get('crc_passed', 'unknown')} passed the CRC, "
-                     f"{detected if detected is not None else 'unknown'} detected at "
-                     f"threshold {SHIPPED_THRESHOLD}, at most {allowed} allowed")
+                     f"{detected if detected is not None else 'unknown'} detected at the "
+                     f"shipped thresholds, at most {allowed} allowed, {expected:.2f} expected "
+                     f"({expected_open:.2f} without the thresholds)")
+
+        # The model of the expected rate against the final paths
+        paths = sum(level["final_paths"] for level in levels)
+        disagree = sum(level["outcome_disagreements"] for level in levels)
+        passed = sum(level["passed_paths"] for level in levels)
+        model_ok = paths > 0 and disagree == 0
+        for bits in (8, 12, 16):
+            seen = sum(level["zero_top"][str(bits)] for level in levels)
+            mean = paths * 2.0 ** -bits
+            model_ok &= abs(seen - mean) <= 4 * math.sqrt(mean) + 1
+            lines.append(f"accuracy: final paths with the top {bits} CRC check bits zero: "
+                         f"{seen} of {paths}, {mean:.1f} expected")
+        mean = paths * PATH_PASS_PROBABILITY
+        lines.append(f"accuracy: final paths passing the CRC: {passed} of {paths}, "
+                     f"{mean:.2f} expected")
+        failed |= not model_ok
+        lines.append(f"accuracy: {'PASS' if model_ok else 'FAIL'} pass probability of a final "
+                     f"path within 4 standard deviations of 2^-k, and {disagree} final choices "
+                     f"that disagree with the final paths")
+    if not args.skip_false_alarm and not args.skip_metric:
+        lines += threshold_summary(report)
     return lines, failed
 
 
@@ -618,13 +870,19 @@ def main():
                         help="channel LLR steps per natural-log unit")
     parser.add_argument("--frames", type=int, default=20000, help="frames per Es/N0 point")
     parser.add_argument("--chunk", type=int, default=1000)
-    parser.add_argument("--hypotheses", type=int, default=200000)
+    parser.add_argument("--hypotheses", type=int, default=200000,
+                        help="noise-only hypotheses per level")
+    parser.add_argument("--metric-frames", type=int, default=20000,
+                        help="frames per level for the metrics of correct decodes")
     parser.add_argument("--fa-chunk", type=int, default=5000)
+    parser.add_argument("--processes", type=int, default=2,
+                        help="harness processes of the threshold studies")
     parser.add_argument("--budget", type=float, default=0.0,
                         help="seconds after which the false-alarm run stops, 0 for none")
     parser.add_argument("--codes", default="all", help="comma list of A:AL or all")
     parser.add_argument("--skip-bler", action="store_true")
     parser.add_argument("--skip-false-alarm", action="store_true")
+    parser.add_argument("--skip-metric", action="store_true")
     parser.add_argument("--bootstrap", type=int, default=400)
     parser.add_argument("--cross-check", type=int, default=1000,
                         help="frames per code point against sionna-no-rt, 0 for none")
@@ -644,24 +902,28 @@ def main():
                  "A140_AL8": [-6.2, -6.05, -5.9, -5.75]}
     if args.grid:
         args.snrs.update(args.grid)
-    # Noise-only hypotheses use the noise variance of each point's third Es/N0.
-    args.noise_es_n0 = {name: grid[len(grid) // 2] for name, grid in args.snrs.items()}
 
     report = {"seed": args.seed, "scale": args.scale, "list_size": LIST_SIZE,
-              "threshold": SHIPPED_THRESHOLD, "bler": [], "cross_check": []}
+              "thresholds": {str(level): value for level, value in SHIPPED_THRESHOLDS.items()},
+              "level_points": {str(level): list(point) for level, point in LEVEL_POINTS.items()},
+              "bler": [], "cross_check": []}
     rng = np.random.default_rng(args.seed)
     for code in codes:
         self_check(args, code, rng)
     if args.cross_check:
         for code in codes:
             cross_check(args, code, report)
+    if not args.skip_metric:
+        metric_study(args, report)
+    if not args.skip_false_alarm:
+        false_alarm_study(args, report)
     if not args.skip_bler:
         for code in codes:
             bler_study(args, code, report)
-    if not args.skip_false_alarm:
-        false_alarm_study(args, codes, report)
 
     lines, failed = verdict(report, args)
+    report["verdict"] = lines
+    write_report(args, report)
     for line in lines:
         print(line)
     sys.exit(1 if failed else 0)
