@@ -77,6 +77,7 @@
 #define FTH_ERRLOG_HELD         (1u << 8)
 #define FTH_ENGINE_BUSY(v)      ((v) & 0xFu)
 #define FTH_ENGINE_QUAR(v)      (((v) >> 8) & 0xFu)
+#define FTH_THR_SHIPPED         0xFFFu  /* reset value of every THR_AL register */
 
 /* AGGREGATION LEVEL CODES */
 enum fth_al { FTH_AL1 = 0, FTH_AL2 = 1, FTH_AL4 = 2, FTH_AL8 = 3, FTH_AL16 = 4 };

@@ -574,7 +574,7 @@ def bler_study(args, code, report):
 
     # The same frames at the threshold that would halve the expected
     # false-detection rate of this level
-    halving = halving_threshold(report, code.level)
+    halving = args.halving.get(str(code.level), halving_threshold(report, code.level))
     entry["halving_threshold"] = halving
     if halving is not None:
         half_sets = [e | (m > halving) for e, m in zip(open_sets, metric_sets)]
@@ -886,6 +886,9 @@ def main():
     parser.add_argument("--bootstrap", type=int, default=400)
     parser.add_argument("--cross-check", type=int, default=1000,
                         help="frames per code point against sionna-no-rt, 0 for none")
+    parser.add_argument("--halving", type=json.loads, default={},
+                        help="JSON map of level to the halving threshold, for a run without "
+                        "the false-alarm study")
     parser.add_argument("--grid", type=json.loads, default=None,
                         help="JSON map of code name to Es/N0 list in dB")
     args = parser.parse_args()
