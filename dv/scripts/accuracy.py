@@ -703,12 +703,13 @@ def false_alarm_study(args, report):
             "histogram": sparse(histogram), "seconds": round(time.time() - start, 1)}
         entry["levels"].append(level_entry)
         entry["hypotheses"] += done
+        scale = FALSE_ALARM_HYPOTHESES
         print(f"accuracy: noise only AL {level} ({code.name}, Es/N0 {es_n0_db:+.2f} dB): "
               f"{done} hypotheses, {counts}, {len(passed_metrics)} final paths passed the CRC, "
               f"{below} of {paths} final paths at or below {threshold}, expected "
-              f"{level_entry['expected_shipped'] * FALSE_ALARM_HYPOTHESES:.3f} detections in "
-              f"{FALSE_ALARM_HYPOTHESES} ({level_entry['expected_open'] * FALSE_ALARM_HYPOTHESES:.3f}"
-              f" without the threshold) ({level_entry['seconds']} s)", flush=True)
+              f"{level_entry['expected_shipped'] * scale:.3f} detections in {scale} "
+              f"({level_entry['expected_open'] * scale:.3f} without the threshold) "
+              f"({level_entry['seconds']} s)", flush=True)
         write_report(args, report)
     entry["detected"] = sum(level["counts"]["detected"] for level in entry["levels"])
     entry["crc_passed"] = entry["detected"] + sum(level["counts"]["threshold"]
@@ -810,9 +811,16 @@ def verdict(report, args):
             f"{show(entry['model_es_n0_db'])} dB, baseline {show(entry['float_es_n0_db'])} dB "
             f"Es/N0 at BLER 1e-2, gap {show(entry['gap_db'])} dB (95 % "
             f"{show(entry['gap_low_db'])} to {show(entry['gap_high_db'])}), without the "
-            f"threshold {show(entry['open_gap_db'])} dB, at the halving threshold "
-            f"{entry['halving_threshold']} {show(entry.get('halving_gap_db'))} dB, fewest "
-            f"errors near 1e-2 {entry['min_errors_near_target']}")
+            f"threshold {show(entry['open_gap_db'])} dB, fewest errors near 1e-2 "
+            f"{entry['min_errors_near_target']}")
+        if entry.get("halving_errors"):
+            rates = [e / p["frames"] for e, p in zip(entry["halving_errors"], entry["points"])]
+            # A crossing outside the grid is an extrapolation, so only the rates are shown.
+            gap = show(entry["halving_gap_db"]) + " dB" \
+                if min(rates) <= TARGET_BLER <= max(rates) else "not in the grid"
+            lines.append(f"accuracy: {entry['code']} at the halving threshold "
+                         f"{entry['halving_threshold']}: model BLER {max(rates):.4f} to "
+                         f"{min(rates):.4f} over the grid, gap {gap}")
     if not args.skip_bler and len(report["bler"]) < len(CODE_POINTS):
         failed = True
         lines.append(f"accuracy: FAIL {len(report['bler'])} code points run, "

@@ -12,7 +12,7 @@ ACCURACY_SOURCES := \
 	dv/tb/accuracy/tb_accuracy.sv
 ACCURACY_DEPS := $(ACCURACY_SOURCES) $(wildcard dv/model/*.svh)
 
-# The harness decodes over 400,000 frames a run, so it is built at -O2, never with
+# The harness decodes over a million frames a run, so it is built at -O2, never with
 # -march=native.
 ACCURACY_FLAGS := --binary --assert -j 2 \
 	--top-module tb_accuracy \
