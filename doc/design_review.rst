@@ -117,8 +117,8 @@ First review
      - A failing path is flagged and keeps its metric. The frame stops when
        every path is flagged.
      - ``tb_crc``; ``tb_engine`` tests ``early_stop`` and ``threshold``;
-       ``make accuracy``: 0 of 200,000 noise-only hypotheses reported as a
-       DCI at the shipped thresholds, 2 of 1,000,000 in a longer run.
+       ``make accuracy``: 2 of 1,000,000 noise-only hypotheses (200,000
+       per level) reported as a DCI at the shipped thresholds, 3.8 expected.
    * - 13
      - At AL 16 most beats are read-modify-writes on a one-port bank, giving
        0.59 beats per cycle.

@@ -250,9 +250,15 @@ W1C and WO bits act on PWDATA whatever PSTRB. Counters saturate at
 error in any beat and each error B response. CNT_ECC_UNCORR counts every
 uncorrectable error (a double error of a SECDED memory or a parity error of a
 flop array), and the CNT_UNC registers split the same events by memory. ERRLOG_DATA reads 0 while the
-log is empty. The thresholds reset to
-4095, which disables the threshold. The shipped values come from the
-false-alarm study on the model and are written by software.
+log is empty.
+
+The thresholds reset to 4095, which is also the shipped value of every
+level. No metric exceeds it, so every CRC pass is reported and the
+false-detection rate rests on the CRC alone. The false-alarm study on the
+model found no lower value that halves the expected false-detection rate of
+any level without missing the block error rate target (Fathom-SCL
+verification, "False alarm"). Software may write a lower value, and the
+study gives the metrics of correct decodes that it would reject.
 
 A ring of ``2^SIZE`` entries has indices 0 to ``2^SIZE - 1``. A SIZE above 8
 acts as 8. Software must program SIZE 1 to 8. A SIZE of 0 gives a ring whose

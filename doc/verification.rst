@@ -782,11 +782,14 @@ model (``fth_dec_model``), which the RTL matches bit for bit on every
 regression frame. ``dv/tb/accuracy/tb_accuracy.sv`` is a Verilator harness
 that reads frames of 6-bit channel LLRs, runs the model's rate recovery and
 decode with eight RNTIs and the threshold given for the frame, and writes the
-outcome, RNTI index, metric and payload of each frame.
+outcome, RNTI index, metric and payload of each frame. With ``+paths`` it
+also turns the model's early stop off and writes the metric and CRC check
+value of each of the eight final paths.
 ``dv/scripts/accuracy.py`` draws the frames, runs the harness and a
 floating-point baseline on the same frames, and writes ``accuracy.json`` into
-the build folder. ``make accuracy`` runs both studies outside CI and fails
-when a figure misses its target or was not measured.
+the build folder. ``make accuracy`` runs the block error rate study, the
+false-alarm study and a study of the metrics of correct decodes outside CI,
+and fails when a figure misses its target or was not measured.
 
 Channel and quantization
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -868,6 +871,22 @@ A      AL    E    N    K    rate matching  reason
 Together they cover every rate-matching mode, both mother code sizes above
 128 and the longest program.
 
+The thresholds are set per aggregation level, so the false-alarm study and
+the metric study run one code per level, the largest legal payload. At AL 1
+this is A = 84, where K equals E. Each runs at the Es/N0 where the model's
+block error rate is near 10^-2, found from short runs of the model alone.
+The BLER column is the model's at that point in the metric study.
+
+=====  ====  ====  ===  ===  =============  ========  ======
+AL     A     E     N    K    rate matching  Es/N0     BLER
+=====  ====  ====  ===  ===  =============  ========  ======
+1      84    108   128  108  shortening     +6.2 dB   0.0070
+2      140   216   256  164  shortening     +1.9 dB   0.0080
+4      140   432   512  164  puncturing     -2.7 dB   0.0125
+8      140   864   512  164  repetition     -5.9 dB   0.0127
+16     140   1728  512  164  repetition     -8.8 dB   0.0050
+=====  ====  ====  ===  ===  =============  ========  ======
+
 Block error rate
 ~~~~~~~~~~~~~~~~
 
@@ -895,7 +914,9 @@ A = 140, AL 8    -5.872 dB       -5.909 dB       0.037 dB  0.025 to 0.051    101
 
 In Eb/N0 the model reaches 10^-2 at 3.14, 2.44 and 2.03 dB. The target is a
 gap of at most 0.25 dB, and the upper end of the interval is below it at all
-three points. The error counts behind the table, with 20,000 frames per
+three points. These figures were measured at thresholds of 4095, which are
+also the shipped values (see False alarm). The run that added the threshold
+studies gave the same error counts. The error counts behind the table, with 20,000 frames per
 point, are below.
 
 ===============  =======  ============  ===============
@@ -919,57 +940,137 @@ False alarm
 ~~~~~~~~~~~
 
 A noise-only hypothesis carries LLRs of pure noise (``y = n``), quantized as
-above with the noise variance of the code point's third Es/N0, eight random
-RNTIs and the shipped threshold. The thresholds reset to 4,095, which the
-12-bit metric never exceeds, so at the shipped values every hypothesis that
-passes the CRC is reported, and the counts before and after the threshold are
-equal.
+above with the noise variance of its level point, and eight distinct random
+RNTIs. Each level runs 200,000 hypotheses at its shipped threshold. The
+harness decodes every hypothesis to the last leaf with the early stop off
+(``+paths``). This changes no outcome except that ``HYP_EARLY_STOP`` becomes
+``HYP_CRC_FAIL``, because a flagged path keeps its place and its metric, so
+the list never depends on the CRC. The script recomputes the final choice
+from the eight final paths and fails unless it equals the model's outcome
+and metric on every hypothesis.
 
-Measured with ``make accuracy`` (seed 3212):
+We take the expected false-detection rate from the final paths as follows:
 
-===============  =======  ==========  ==========  ========  ==========  ========
-code point       Es/N0    hypotheses  early stop  CRC fail  passed CRC  detected
-===============  =======  ==========  ==========  ========  ==========  ========
-A = 100, AL 2    -0.30    66,667      66,667      0         0           0
-A = 64, AL 4     -5.70    66,667      16,411      50,256    0           0
-A = 140, AL 8    -5.90    66,666      38,928      27,738    0           0
-total                     200,000     121,995     78,005    0           0
-===============  =======  ==========  ==========  ========  ==========  ========
+- A final path passes the CRC when its eight unmasked check bits are zero
+  and its 16 masked bits equal one of the R enabled RNTIs. For a path of a
+  noise-only hypothesis this has probability ``p = R x 2^-24``, which is
+  4.8 x 10^-7 at R = 8.
+- Whether a path passes does not depend on its metric.
+- The expected number of false detections per hypothesis at a threshold T
+  is then ``p`` times the mean number of final paths with metric at or
+  below T. With every path below T it is ``8p``, 3.8 x 10^-6 per
+  hypothesis or 0.76 per 200,000.
 
-No hypothesis passed the CRC, so the target of at most one in 200,000 is met.
-The margin is small, though. Each of up to eight final paths passes with a
-probability of about ``8 x 2^-24`` (the eight unmasked bits and one of eight
-RNTIs on the masked ones), about 3.8 x 10^-6 per hypothesis or 0.76 in
-200,000. At that rate another 200,000 hypotheses would give two or more
-detections with a probability of about 18 %.
+The check values test the first point. The share of final paths whose top
+k check bits are zero must lie within four standard deviations of ``2^-k``
+for k = 8, 12 and 16, or the run fails. The second point rests on the
+shape of the CRC and is not tested beyond the two CRC passes below, whose
+metrics lie near the medians of their levels.
 
-A longer run of 1,000,000 noise-only hypotheses with seed 3213
-(``ACCURACY_ARGS="--skip-bler --cross-check 0 --seed 3213 --hypotheses
-1000000"``) gave two detections, one at AL 2 with metric 89 and one at AL 4
-with metric 438. This is 2 x 10^-6 per hypothesis (95 % interval 0.24 to
-7.2 x 10^-6), inside the target rate of 5 x 10^-6 but not by a proven
-margin. Both metrics lie within the range of correct decodes at the same
-code point (up to 214 and 506), so a threshold on the metric would not have
-rejected them without losing correct detections.
+Measured with ``make accuracy`` (seed 3212, thresholds 4095):
+
+========  ==========  ==========  ==========  ========  ==========
+level     hypotheses  CRC fail    passed CRC  detected  expected
+                                                        detections
+========  ==========  ==========  ==========  ========  ==========
+AL 1      200,000     200,000     0           0         0.76
+AL 2      200,000     199,999     1           1         0.76
+AL 4      200,000     200,000     0           0         0.76
+AL 8      200,000     200,000     0           0         0.76
+AL 16     200,000     199,999     1           1         0.76
+total     1,000,000   999,998     2           2         3.81
+========  ==========  ==========  ==========  ========  ==========
+
+The check values of the same final paths:
+
+========  ===========  ==========  ==========  ==========
+level     final paths  top 8 bits  top 12      top 16
+                       zero        bits zero   bits zero
+========  ===========  ==========  ==========  ==========
+AL 1      1,600,000    6,167       380         28
+AL 2      1,600,000    6,277       369         26
+AL 4      1,600,000    6,204       384         32
+AL 8      1,600,000    6,192       355         17
+AL 16     1,600,000    6,182       405         20
+total     8,000,000    31,022      1,893       123
+expected  8,000,000    31,250      1,953       122
+========  ===========  ==========  ==========  ==========
+
+Two hypotheses passed the CRC and were reported as detections, one at AL 2
+with metric 45 and one at AL 16 with metric 413, against 3.81 expected. The
+target of at most one in 200,000 allows five in 1,000,000, so it is met. The
+check values follow ``2^-k`` within their spread.
+
+The metric study decodes 20,000 frames at each level point with a sent DCI
+and keeps the metric of every correct decode. The two distributions, in
+metric units of the model:
+
+=====  ===================================  ===================================  =========  ==========
+level  noise-only final paths               correct decodes                      halving    correct
+       min / p1 / p50 / p99 / max           min / p50 / p99 / p99.9 / max        threshold  decodes
+                                                                                            above it
+=====  ===================================  ===================================  =========  ==========
+AL 1   0 / 0 / 0 / 2 / 5                    0 / 0 / 18 / 26 / 30                 none       \-
+AL 2   15 / 29 / 45 / 62 / 91               0 / 45 / 103 / 125 / 141             44         51.7 %
+AL 4   238 / 284 / 332 / 382 / 432          140 / 276 / 382 / 410 / 450          331        10.6 %
+AL 8   313 / 365 / 415 / 467 / 525          180 / 357 / 466 / 501 / 532          414        11.6 %
+AL 16  325 / 377 / 429 / 483 / 561          196 / 358 / 472 / 513 / 573          428        7.5 %
+=====  ===================================  ===================================  =========  ==========
+
+The halving threshold is the largest T with at most half of the level's
+noise-only final paths at or below it. At AL 1, 51.5 % of the noise-only
+paths have metric 0, so no threshold halves the rate there.
+
+The distributions overlap at every level, and the noise-only paths do not
+lie above the correct decodes. Each halving threshold rejects 7 % to 52 % of
+the correct decodes at its level point, which raises the block error rate
+at that point from between 0.005 and 0.013 to between 0.08 and 0.52, far
+beyond the 0.25 dB that the target leaves. On the frames of the block error
+rate study, the halving thresholds of AL 2, 4 and 8 give the model a block
+error rate of 0.96 to 0.98 at A = 100, 0.56 to 0.62 at A = 64 and 0.10 to
+0.16 at A = 140 over the Es/N0 grids, where the baseline stays between
+0.002 and 0.035. The smaller payloads lose more, because their correct
+decodes carry larger metrics. Going the other way, a threshold at the 99.9th percentile of correct decodes keeps at
+least 99.9 % of the noise-only paths below it, so it buys nothing. We
+therefore ship 4095 at every level, which keeps the gap of the block error
+rate table, and the false-detection rate rests on the CRC alone at 0.76
+expected per 200,000 hypotheses.
+
+The overlap comes from the channel of the study. At BLER 10^-2 a noise-only
+candidate's LLRs are smaller than those of a sent DCI at the same noise
+variance, so the list finds noise paths with small penalties. At a higher
+Es/N0 the noise-only LLRs grow with ``1 / sigma`` while the correct metrics
+shrink, so we expect a threshold to separate the two there, but that case
+is not measured.
 
 Not covered
 ~~~~~~~~~~~
 
-- AL 1 and AL 16 are not run. AL 16 decodes the same code as AL 8, from up
-  to four summed copies of each bit.
-- Thresholds below 4,095 are not studied beyond the metrics above.
+- The block error rate gap is measured at the three code points only. At
+  AL 1 and AL 16 only the model's own block error rate is run.
+- The threshold studies use the largest payload of each level. Smaller
+  payloads have more frozen bits, which changes both distributions, and
+  are not run.
+- Noise-only hypotheses use the noise variance of BLER 10^-2, not that of
+  a higher Es/N0 or of a receiver's noise estimate.
 - Only BPSK over AWGN with an exact noise variance is run.
 
 Running
 ~~~~~~~
 
 ``make accuracy BUILD=<dir> PYTHON=build/venv/bin/python`` builds the
-harness and runs both studies in the environment of ``make vectors``. It
-keeps to two processes, the harness and the baseline, and took 24 minutes.
-``ACCURACY_ARGS`` passes options to ``accuracy.py``: ``--frames`` per Es/N0
-point, ``--hypotheses``, ``--seed``, ``--scale``, ``--grid`` (Es/N0 points
-per code point as JSON), ``--codes``, ``--cross-check``, ``--skip-bler`` and
-``--skip-false-alarm``.
+harness and runs the three studies in the environment of ``make vectors``.
+The block error rate study keeps to two processes, the harness and the
+baseline, and the metric and false-alarm studies run two harness processes
+(``--processes``). The run above took 108 minutes on a machine shared with
+other jobs, 61 minutes for the metric and false-alarm studies and 46 for the
+block error rate study. A short run on a lightly loaded machine decoded about
+three times faster. ``ACCURACY_ARGS`` passes options to ``accuracy.py``:
+``--frames`` per Es/N0 point, ``--hypotheses`` per level,
+``--metric-frames`` per level, ``--processes``, ``--seed``, ``--scale``,
+``--grid`` (Es/N0 points per code point as JSON), ``--codes``, ``--cross-check``, ``--halving`` (thresholds
+whose gap to report when the false-alarm study is skipped),
+``--skip-bler``, ``--skip-metric`` and ``--skip-false-alarm``.
 A subset of the code points (``--codes``) needs a ``--grid`` entry for each
 code it names, and a run of a subset always counts as failed, because both
 targets need all three points.

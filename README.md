@@ -77,8 +77,8 @@ continuous integration (`.ci/run`). Single parts:
 - `make vectors` (outside CI): regenerates the constant tables and the vector
   files in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0.
 - `make accuracy PYTHON=build/venv/bin/python` (outside CI, after
-  `make vectors`): the block error rate and false-alarm studies on the
-  decoder model, about 25 minutes on two processes.
+  `make vectors`): the block error rate, false-alarm and metric studies on
+  the decoder model on two processes, 108 minutes on a shared machine.
 - `make cycles PYTHON=build/venv/bin/python` (outside CI, after
   `make vectors` has made the environment): the engine cycle model.
 
@@ -114,8 +114,8 @@ clause.
 | injection to posted error | 2,000 cycles | 359 cycles at most (memory errors, watchdog, AXI errors) | `make test-top_ras` |
 | scrub after reset | covers every RAM | 2,048 cycles | `make test-top_ras` (ras_reset) |
 | RTL line and branch points hit, after exclusions | 90 % | 99.8 % of lines, 98.9 % of branches, 10 of 10 cover points | `make coverage` |
-| block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
-| noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 0 of 200,000 (none passed the CRC); 2 of 1,000,000 in a longer run | `make accuracy` |
+| block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model at the shipped thresholds (4095) | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
+| noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
 The synthesis figures of every unit are in `doc/design.rst` ("Synthesis").
 No unit has been placed or routed.
@@ -157,10 +157,14 @@ No unit has been placed or routed.
   engine's done rule is assumed there and checked only in simulation, and
   that every accepted job offers exactly one status is checked by the RTL
   assertions and the top-level scoreboards, not proved.
-- The false-alarm figure has little margin. The thresholds reset to 4095,
-  which disables them, and about 0.76 CRC passes are expected in 200,000
-  noise-only hypotheses at eight RNTIs. Thresholds below 4095 and AL 1 and
-  16 were not studied (`make accuracy`).
+- The false-alarm figure has little margin, because the thresholds ship at
+  4095 and the rate rests on the CRC alone. About 0.76 detections are
+  expected in 200,000 noise-only hypotheses at eight RNTIs, so a run of
+  200,000 gives two or more with a probability of about 18 %. At BLER 10^-2
+  the metrics of noise-only final paths overlap those of correct decodes at
+  every level. The threshold that would halve the expected rate rejects
+  7 % to 52 % of correct decodes at AL 2 to 16, and none halves it at AL 1
+  (`make accuracy`; Fathom-SCL verification, "False alarm").
 - The pointer-safety proof and the proof-size tests use codes of N = 16, so
   multi-beat operations and the stage 7 and 8 banks are checked only by the
   RTL's assertions and the shipped-size tests. The properties follow slots,
