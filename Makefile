@@ -285,7 +285,8 @@ formal-srch:
 	  dir=$(BUILD)/formal/srch_$$t; rm -rf $$dir; \
 	  timeout 300 sby -f -d $$dir dv/formal/srch.sby $$t > $$dir.log 2>&1; \
 	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
-	  if [ "$$status" = PASS ]; then echo "formal: srch_$$t: PASS, bounded check to the depth of srch.sby"; \
+	  if [ "$$status" = PASS ]; then if [ $$t = cover ]; then echo "formal: srch_$$t: PASS, every cover reached"; \
+	    else echo "formal: srch_$$t: PASS, bounded check to the depth of srch.sby"; fi; \
 	  else echo "formal: srch_$$t: FAILED ($${status:-no status})"; \
 	    grep -E "summary|ERROR" $$dir/logfile.txt 2>/dev/null | tail -n 20; fail=1; fi; \
 	done; \
