@@ -63,6 +63,20 @@ foreach path_end $failing_paths {
 }
 close $listing
 
+# ENDS UNDER THE MARGIN
+# Placement adds wire delay and buffers, so every end with less than the
+# margin left before placement is listed as well, worst first.
+set margin_ns 0.3
+set margin_paths [find_timing_paths -path_delay max -corner WC -sort_by_slack \
+  -slack_max [sta::time_sta_ui [expr {$margin_ns * 1e-9}]] -group_path_count 1000000]
+set margin_ends [llength $margin_paths]
+set listing [open $::env(REPORTS_DIR)/pre_place_margin.txt w]
+foreach path_end $margin_paths {
+  puts $listing [format "%.3f %s %s" [expr {[$path_end slack] * 1e9}] \
+    [get_full_name [get_property $path_end startpoint]] [get_full_name [get_property $path_end endpoint]]]
+}
+close $listing
+
 report_checks -path_delay max -corner WC -group_path_count 10 -fields {fanout cap slew} \
   > $::env(REPORTS_DIR)/pre_place_timing.rpt
 
@@ -71,6 +85,7 @@ puts [format "REPORT area %.1f %.1f" [expr {$cell_area + $macro_area}] $cell_are
 puts "REPORT macros $macros"
 puts [format "REPORT slack %.3f" [expr {$slack * 1e9}]]
 puts "REPORT failing $failing"
+puts [format "REPORT margin %.3f %d" $margin_ns $margin_ends]
 puts "REPORT start [get_full_name $start]"
 puts "REPORT end [get_full_name $end]"
 puts "REPORT depth [llength $stages]"
@@ -161,6 +176,7 @@ for unit in "${units[@]}"; do
     if [[ $line =~ ^REPORT\ (cells|macros|failing|depth)\ ([0-9]+)$ ]] ||
       [[ $line =~ ^REPORT\ (slack)\ (-?[0-9]+\.[0-9]+)$ ]] ||
       [[ $line =~ ^REPORT\ (area)\ ([0-9]+\.[0-9]\ [0-9]+\.[0-9])$ ]] ||
+      [[ $line =~ ^REPORT\ (margin)\ ([0-9]+\.[0-9]{3}\ [0-9]+)$ ]] ||
       [[ $line =~ ^REPORT\ (start|end)\ ([^[:space:]]+)$ ]]; then
       field[${BASH_REMATCH[1]}]=${BASH_REMATCH[2]}
     else
@@ -169,7 +185,7 @@ for unit in "${units[@]}"; do
     fi
   done < <(grep '^REPORT' "$work/timing.log")
   missing=0
-  for key in cells area macros slack failing start end depth; do
+  for key in cells area macros slack failing margin start end depth; do
     [ -n "${field[$key]:-}" ] || { echo "synth: $unit: report has no $key"; missing=1; }
   done
   if [ $missing -eq 1 ]; then
@@ -182,6 +198,9 @@ for unit in "${units[@]}"; do
     "area ${total_area} um2 (${cell_area} in cells)"
   echo "synth: $unit: worst setup slack at WC ${field[slack]} ns, ${field[failing]} failing endpoints"
   echo "synth: $unit: worst path ${field[start]} -> ${field[end]}, ${field[depth]} cells deep"
+  read -r margin margin_ends <<< "${field[margin]}"
+  echo "synth: $unit: ${margin_ends} endpoints under ${margin} ns of slack at WC" \
+    "(listed in $work/reports/asap7/$unit/base/pre_place_margin.txt)"
   echo "synth: $unit: run time $(( (SECONDS - started) / 60 )) min $(( (SECONDS - started) % 60 )) s"
   unset field
 done
