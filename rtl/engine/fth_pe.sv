@@ -701,6 +701,10 @@ module fth_pe
   for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_crc_err_check
     a_crc_err_ends_frame :
     assert property (@(posedge i_clk) disable iff (!dp_rst_n) crc_err[f] |=> !running[f]);
+
+    a_wide_err_ends_frame :
+    assert property (@(posedge i_clk) disable iff (!dp_rst_n)
+        wide_err_uncorr[f] |-> !running[f] ##1 !running[f]);
   end
 `endif
 

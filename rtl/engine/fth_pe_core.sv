@@ -152,10 +152,30 @@ module fth_pe_core
       .i_wr_data   (wide_wr_data)
   );
 
+  // The SECDED check of a macro word ends late in the cycle after the read,
+  // so its flags are registered and the frame fails in the PE cycle of the
+  // beat, as it does for a parity error of the flops.
+  logic [NUM_FRAMES-1:0] wide_err_corr_r;
+  logic [NUM_FRAMES-1:0] wide_err_uncorr_r;
+
   for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_wide_err
-    assign o_wide_err_corr[f]   = x_valid_r & (x_beat_r.frame == FRAME_W'(f)) & wide_corr;
-    assign o_wide_err_uncorr[f] = x_valid_r & (x_beat_r.frame == FRAME_W'(f)) & wide_uncorr;
+    logic checked;
+
+    assign checked = x_valid_r & (x_beat_r.frame == FRAME_W'(f));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wide_err_corr_r[f]   <= 1'b0;
+        wide_err_uncorr_r[f] <= 1'b0;
+      end else begin
+        wide_err_corr_r[f]   <= checked & wide_corr;
+        wide_err_uncorr_r[f] <= checked & wide_uncorr;
+      end
+    end
   end
+
+  assign o_wide_err_corr   = wide_err_corr_r;
+  assign o_wide_err_uncorr = wide_err_uncorr_r;
 
   // OPERANDS
   // Paths that share a slot read the same bank word, so the crossbar only
@@ -334,6 +354,12 @@ module fth_pe_core
 `ifndef SYNTHESIS
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_beat_grant));
+
+  for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_err_check
+    a_wide_err_in_pe_cycle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_wide_err_corr[f] || o_wide_err_uncorr[f] |-> o_pe_valid[f] && pe_beat_r.src == MEM_WIDE);
+  end
 
   a_no_operand_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
