@@ -117,6 +117,7 @@ module fth_pe
   logic [NUM_FRAMES-1:0] r0_pop;
   logic [NUM_FRAMES-1:0] path_idle;
   logic [NUM_FRAMES-1:0] node_req;
+  logic [NUM_FRAMES-1:0] node_ask;
   fth_instr_t [NUM_FRAMES-1:0] leaf;
   logic [NUM_FRAMES-1:0] node_grant;
   logic [NUM_FRAMES-1:0] done;
@@ -350,6 +351,7 @@ module fth_pe
         .i_r0_full       (r0_full[f]),
         .i_path_idle     (path_idle[f]),
         .o_node_req      (node_req[f]),
+        .o_node_ask      (node_ask[f]),
         .o_leaf          (leaf[f]),
         .i_node_grant    (node_grant[f]),
         .i_done          (done[f]),
@@ -455,12 +457,19 @@ module fth_pe
   assign path_init_valid = |init_want;
   assign path_init_frame = older_pick(init_want, older_r);
 
+  // The frame is picked before the fail checks of the frames, which arrive
+  // late and would otherwise steer the operands of the metric adders in
+  // fth_path. A frame that fails in its pick cycle makes the other one wait a
+  // cycle.
+  logic [NUM_FRAMES-1:0] node_pick;
+
   for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_node_want
     assign node_want[f] = running[f] & ~init_want[f] & (r0_valid[f] | node_req[f]);
+    assign node_pick[f] = node_ask[f] & ~init_pending_r[f];
   end
 
-  assign node_valid = |node_want;
-  assign node_frame = older_pick(node_want, older_r);
+  assign node_frame = older_pick(node_pick, older_r);
+  assign node_valid = node_want[node_frame];
   assign node_is_r0 = r0_valid[node_frame];
   assign node_op = node_is_r0 ? OP_R0 : leaf[node_frame].op;
 

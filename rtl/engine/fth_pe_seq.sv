@@ -70,6 +70,7 @@ module fth_pe_seq
     input  logic       i_path_idle,
     output logic       o_running,
     output logic       o_node_req,
+    output logic       o_node_ask,     // o_node_req or a rate-0 penalty, before the fail check
     output fth_instr_t o_leaf,
     input  logic       i_node_grant,
     input  logic       i_done,
@@ -223,8 +224,11 @@ module fth_pe_seq
   assign o_instr_pop[1] = op_done & (feed == FEED_R0);
 
   // LEAF
+  logic node_ready;
+
+  assign node_ready = (state_r == S_LEAF_WAIT) & i_stats_valid & ~i_r0_pending & i_crc_idle;
   assign o_leaf = head;
-  assign o_node_req = (state_r == S_LEAF_WAIT) & i_stats_valid & ~i_r0_pending & i_crc_idle & ~fail;
+  assign o_node_req = node_ready & ~fail;
   assign o_leaf_end = (state_r == S_SPLIT) & i_done;
 
   // ABORT CAUSES
@@ -386,6 +390,7 @@ module fth_pe_seq
   // OUTPUTS
   assign o_busy = (state_r != S_IDLE);
   assign o_running = running & ~fail;
+  assign o_node_ask = running & (i_r0_pending | node_ready);
   assign o_disp = disp_r;
   assign o_load_req = load_req_r;
   assign o_prog_req = prog_req_r;
