@@ -1646,10 +1646,17 @@ instruction other than ``OP_END``.
 A parity error on a channel or stage 0 to 6 read is registered in
 ``fth_pe_llr_mem``, and the sequencer fails the frame one cycle after the
 read. The check is gated by the read enable of the frame, so only reads
-granted to that frame raise it. The early stop is registered in the same way.
-The frame fails one cycle after it moves past the flagged leaf, so the beat
-grant does not reach the fth_path reset. In both cases one more beat of the
-failing frame can issue before it stops, and the abort drains it like any
+granted to that frame raise it. The SECDED flags of a stage 7 or 8 word are
+registered in ``fth_pe_core`` in the same way, for the frame of the macro
+beat, so an uncorrectable word fails the frame in the PE cycle of its beat.
+The corrupt word reaches the PE array and the child slot, but the frame is
+then reset in fth_path and never requests a split, a final choice or a
+traceback, so its result carries ``HYP_MEM_ERROR`` and no payload.
+
+The early stop is registered in the same way. The frame fails one cycle after
+it moves past the flagged leaf, so the beat grant does not reach the fth_path
+reset. In each of these cases one more beat of the failing frame can issue
+before it stops (two after a macro read), and the abort drains it like any
 other beat.
 
 Every abnormal end drains the frame's beats, its load and any final choice or
