@@ -3113,7 +3113,10 @@ and the macros. The reports of a unit are in
 
 The ten worst paths of a unit are in ``pre_place_timing.rpt``, and every
 failing endpoint with its slack and the startpoint of its worst path is in
-``pre_place_failing.txt`` next to it.
+``pre_place_failing.txt`` next to it. ``pre_place_margin.txt`` lists every
+endpoint with less than 0.3 ns of slack in the same form, worst first,
+because placement adds wire delay and buffers that such a path may not
+absorb.
 
 Every row was measured on one snapshot of the RTL, by two runs of ``make
 synth`` side by side, each with three cores: ``make synth DESIGN="fth_pe
@@ -3229,6 +3232,13 @@ D      ``s1_frame_r`` of ``fth_pe_leaf``,    fth_path takes the registered      
 E      ``head_r`` of ``fth_pe_prog``, beat   early stop registered in              none
        grant, early stop of fth_pe_seq,      ``fth_pe_seq``
        fth_path frame reset
+F      stage 7 macro read, SECDED decoder,   SECDED flags registered in            none
+       uncorrectable error, fth_pe_seq       ``fth_pe_core``, the frame fails in
+       fail, fth_path metrics                the PE cycle of the beat
+G      fail of fth_pe_seq (flush, load or    path unit request picked before the   none
+       program error, CRC entry error,       fail checks
+       early stop), request pick of
+       fth_pe, fth_path metric adders
 =====  ====================================  ====================================  ==============
 
 - D was hidden behind A in the first run. ``s1_frame_r`` selects the running
@@ -3240,9 +3250,18 @@ E      ``head_r`` of ``fth_pe_prog``, beat   early stop registered in           
 - E was hidden behind C. The early stop of a frame waited for its next beat
   grant in the same cycle, and the fail it raised resets the frame in
   fth_path.
+- F was the worst path of run 3, with 0.109 ns to spare, and had to be
+  registered before layout.
+- G was found in the RTL, not in a run. Every other cause of a fail reaches
+  fth_path the way F did, because the fail of a frame drops it from the pick
+  of the frame that sends the next path unit request, and that pick steers
+  the metrics and penalties into the metric adders. The request is now picked
+  from the frames' requests before their fail checks, and the fail only
+  drops it. A frame that fails in its pick cycle makes the other frame wait
+  one cycle.
 - C and D together add 51 cycles on the worst code (see the latency budget).
-  A, B and E cost no decode cycle, because a failing frame ends anyway and
-  the decisions already wait for fth_path.
+  A, B, E, F and G cost no decode cycle, because a failing frame ends anyway
+  and the decisions already wait for fth_path.
 
 The three runs of fth_pe on the way, each of ``make synth DESIGN=fth_pe``,
 gave these figures.
