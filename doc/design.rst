@@ -3063,8 +3063,8 @@ hierarchy by ``DESIGN``, and every unit shares ``syn/constraint.sdc``.
 ``make synth DESIGN="fth_pe fth_top"`` runs the named units in turn, and
 ``make synth`` runs every unit. After synthesis the flow's openroad times the
 netlist at the slow corner (WC), and the target prints the cell count, the
-area, the macro count, the worst setup slack, the failing endpoints, the worst
-path and the run time. A flow error, a missing figure or an unparsed report
+area, the macro count, the worst setup slack, the failing endpoints, the
+endpoints with less than 0.3 ns of slack, the worst path and the run time. A flow error, a missing figure or an unparsed report
 line fails the target, and a unit is stopped after 60 minutes of synthesis.
 
 ============  ==============================================================

@@ -66,6 +66,7 @@ module fth_pe_frame_env
   logic                           leaf_end;
   fth_instr_t                     leaf;
   logic                           node_req;
+  logic                           node_ask;
   path_map_t     [NUM_STAGES-1:0] ptr;
   logic          [ LIST_SIZE-1:0] live;
 
@@ -221,6 +222,7 @@ module fth_pe_frame_env
       .i_path_idle      (i_path_idle),
       .o_running        (running),
       .o_node_req       (node_req),
+      .o_node_ask       (node_ask),
       .o_leaf           (leaf),
       .i_node_grant     (i_node_grant),
       .i_done           (i_done),
@@ -273,7 +275,7 @@ module fth_pe_frame_env
   logic unused;
   assign unused = ^{running, load_req, prog_req, prog_start, prog_stop, instr_pop, crc_init_req,
                     crc_started, crc_syndrome, path_init, zero, zero_stage, zero_right, comb,
-                    comb_stage, final_req, tb_start, tb_path, res_valid, res, leaf, disp,
+                    comb_stage, final_req, tb_start, tb_path, res_valid, res, leaf, disp, node_ask,
                     head.is_right, head.info_base, head.leaf, head.u_base};
 
 `ifdef FORMAL
