@@ -3126,6 +3126,9 @@ take. The run time covers synthesis and timing, and that of fth_top leaves
 out the fth_pe run that it joins. After the snapshot the row select of
 ``fth_ram_grid`` was written again for lint, with the same logic.
 
+The fth_pe and fth_top rows predate groups F and G of the failing paths
+below, which have not been synthesized.
+
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
                                                     ends
@@ -3278,12 +3281,17 @@ run    groups  cells    area (um2)    WC slack   failing   worst path (cells of 
                                                            u_path/o_pm[108] (54)
 =====  ======  =======  ============  =========  ========  ========================  ===========
 
-The worst path left runs from a stage 7 macro read through its SECDED
+The worst path of run 3 ran from a stage 7 macro read through its SECDED
 decoder, the uncorrectable error and the fail of fth_pe_seq to the metric
-update of fth_path, with 0.109 ns to spare. Its slack can move either way
-after placement. Should it fail there, the uncorrectable error of the wide
-memory must be registered as the flop parity error is (group A), which costs
-no decode cycle.
+update of fth_path, with 0.109 ns to spare. Groups F and G were changed after
+run 3 and have not been synthesized. The machine was shared with other
+synthesis, simulation and layout jobs at a load of 20 to 30 on eight cores.
+A run of ``make synth DESIGN=fth_pe`` with F alone was stopped at the
+60-minute limit of the target with ABC on the third of the submodules. A run
+with F and G was stopped by hand after 33 minutes, with ten submodules
+mapped, because it could not finish within the limit. The slack of the
+engine with F and G, and its endpoints under 0.3 ns, are therefore not
+measured.
 
 Engine cells by module
 ~~~~~~~~~~~~~~~~~~~~~~

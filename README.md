@@ -122,12 +122,18 @@ No unit has been placed or routed.
 
 ## Known issues
 
-- Every unit and the whole design (fth_top with four engines) meet 384 MHz
+- Every unit and the whole design (fth_top with four engines) met 384 MHz
   at the slow corner before placement, the engine and fth_top by only
   0.109 ns, on a stage 7 macro read through SECDED into the metric update of
-  fth_path (`make synth DESIGN="fth_pe fth_top"`). No unit has been placed
-  or routed, so wire delay may take that margin. The timing step of fth_top
-  needs about 12 GB of memory.
+  fth_path (`make synth DESIGN="fth_pe fth_top"`). That path and the other
+  paths from a frame's fail into the metric adders have since been
+  restructured (groups F and G of the design notes, "Failing paths"), but
+  the engine has not been synthesized again. On a fully loaded shared
+  machine one run of `make synth DESIGN=fth_pe` hit the 60-minute limit of
+  the target and a second was stopped when it could not finish in time. The
+  slack and the ends under 0.3 ns of the current engine and of fth_top are
+  therefore not known. No unit has been placed or routed. The timing step
+  of fth_top needs about 12 GB of memory.
 - The engine count is a package constant, and fth_llr, fth_srch and fth_csr
   do not build with fewer than four engines, so there is no reduced fth_top.
 - At AL 1 to 4, ingest into a bank drops to about 0.52 beats per cycle while
