@@ -3213,9 +3213,9 @@ Failing paths
 
 Every unit meets setup at WC before placement. The first hierarchical run of
 fth_pe failed by -0.931 ns on 7,293 endpoints in three groups (A, B and C
-below). We changed the RTL for each of them and for two more groups (D and
-E) that the later runs exposed. None is fixed by a clock change or an
-exception.
+below). We changed the RTL for each of them, for two more groups (D and E)
+that the later runs exposed, and for F and G after run 3. None is fixed by a
+clock change or an exception.
 
 =====  ====================================  ====================================  ==============
 group  path                                  RTL change                            decode latency
@@ -3253,8 +3253,8 @@ G      fail of fth_pe_seq (flush, load or    path unit request picked before the
 - E was hidden behind C. The early stop of a frame waited for its next beat
   grant in the same cycle, and the fail it raised resets the frame in
   fth_path.
-- F was the worst path of run 3, with 0.109 ns to spare, and had to be
-  registered before layout.
+- F was the worst path of run 3, with 0.109 ns to spare. It is registered
+  ahead of layout, because placement may take that margin.
 - G was found in the RTL, not in a run. Every other cause of a fail reaches
   fth_path the way F did, because the fail of a frame drops it from the pick
   of the frame that sends the next path unit request, and that pick steers
