@@ -28,7 +28,7 @@ First review
        A memory error or watchdog expiry fails only its hypothesis, whose
        record, log entry and interrupt post within 2,000 cycles.
      - ``tb_top`` tests ``ras_mem_flips``, ``ras_watchdog`` and
-       ``ras_axi_errors``: pass, every error posted within 359 cycles.
+       ``ras_axi_errors``: pass, every error posted within 387 cycles.
    * - 2
      - A batch that fails validation or its candidate-table read while its
        LLRs stream either stalls the port or lends its LLRs to the next
