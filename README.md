@@ -111,7 +111,7 @@ clause.
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
 | doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
 | UCI vectors bit-identical through `fth_top` | every vector | 867 of 867, and 5,000 of 5,000 random (A, E) | `make test-top_enc` (enc_vectors), `make enc-sweep` |
-| injection to posted error | 2,000 cycles | 387 cycles at most (memory errors, watchdog, AXI errors) | `make test-top_ras` |
+| injection to posted error | 2,000 cycles | 387 cycles at most on seed 1, 349 and 388 on seeds 2 and 3 (memory errors, watchdog, AXI errors) | `make test-top_ras` |
 | scrub after reset | covers every RAM | 2,048 cycles | `make test-top_ras` (ras_reset) |
 | RTL line and branch points hit, after exclusions | 90 % | 99.8 % of lines, 98.9 % of branches, 10 of 10 cover points | `make coverage` |
 | block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
