@@ -1705,10 +1705,17 @@ instruction other than ``OP_END``.
 A parity error on a channel or stage 0 to 6 read is registered in
 ``fth_pe_llr_mem``, and the sequencer fails the frame one cycle after the
 read. The check is gated by the read enable of the frame, so only reads
-granted to that frame raise it. The early stop is registered in the same way.
-The frame fails one cycle after it moves past the flagged leaf, so the beat
-grant does not reach the fth_path reset. In both cases one more beat of the
-failing frame can issue before it stops, and the abort drains it like any
+granted to that frame raise it. The SECDED flags of a stage 7 or 8 word are
+registered in ``fth_pe_core`` in the same way, for the frame of the macro
+beat, so an uncorrectable word fails the frame in the PE cycle of its beat.
+The corrupt word reaches the PE array and the child slot, but the frame is
+then reset in fth_path and never requests a split, a final choice or a
+traceback, so its result carries ``HYP_MEM_ERROR`` and no payload.
+
+The early stop is registered in the same way. The frame fails one cycle after
+it moves past the flagged leaf, so the beat grant does not reach the fth_path
+reset. In each of these cases one more beat of the failing frame can issue
+before it stops (two after a macro read), and the abort drains it like any
 other beat.
 
 Every abnormal end drains the frame's beats, its load and any final choice or
@@ -3130,8 +3137,8 @@ hierarchy by ``DESIGN``, and every unit shares ``syn/constraint.sdc``.
 ``make synth DESIGN="fth_pe fth_top"`` runs the named units in turn, and
 ``make synth`` runs every unit. After synthesis the flow's openroad times the
 netlist at the slow corner (WC), and the target prints the cell count, the
-area, the macro count, the worst setup slack, the failing endpoints, the worst
-path and the run time. A flow error, a missing figure or an unparsed report
+area, the macro count, the worst setup slack, the failing endpoints, the
+endpoints with less than 0.3 ns of slack, the worst path and the run time. A flow error, a missing figure or an unparsed report
 line fails the target, and a unit is stopped after 60 minutes of synthesis.
 
 ============  ==============================================================
@@ -3187,7 +3194,10 @@ and the macros. The reports of a unit are in
 
 The ten worst paths of a unit are in ``pre_place_timing.rpt``, and every
 failing endpoint with its slack and the startpoint of its worst path is in
-``pre_place_failing.txt`` next to it.
+``pre_place_failing.txt`` next to it. ``pre_place_margin.txt`` lists every
+endpoint with less than 0.3 ns of slack in the same form, worst first,
+because placement adds wire delay and buffers that such a path may not
+absorb.
 
 Every row was measured on one snapshot of the RTL, by two runs of ``make
 synth`` side by side, each with three cores: ``make synth DESIGN="fth_pe
@@ -3200,6 +3210,9 @@ out the fth_pe run that it joins. After the snapshot the row select of
 The fth_llr row was measured again, alone, after its banks were split into
 halves (``fth_llr``, Storage). fth_top has not been synthesized since, so its
 row still counts the 8 bank macros of before, where the split has 16.
+
+The fth_pe and fth_top rows predate groups F and G of the failing paths
+below, which have not been synthesized.
 
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
@@ -3285,9 +3298,9 @@ Failing paths
 
 Every unit meets setup at WC before placement. The first hierarchical run of
 fth_pe failed by -0.931 ns on 7,293 endpoints in three groups (A, B and C
-below). We changed the RTL for each of them and for two more groups (D and
-E) that the later runs exposed. None is fixed by a clock change or an
-exception.
+below). We changed the RTL for each of them, for two more groups (D and E)
+that the later runs exposed, and for F and G after run 3. None is fixed by a
+clock change or an exception.
 
 =====  ====================================  ====================================  ==============
 group  path                                  RTL change                            decode latency
@@ -3307,6 +3320,13 @@ D      ``s1_frame_r`` of ``fth_pe_leaf``,    fth_path takes the registered      
 E      ``head_r`` of ``fth_pe_prog``, beat   early stop registered in              none
        grant, early stop of fth_pe_seq,      ``fth_pe_seq``
        fth_path frame reset
+F      stage 7 macro read, SECDED decoder,   SECDED flags registered in            none
+       uncorrectable error, fth_pe_seq       ``fth_pe_core``, the frame fails in
+       fail, fth_path metrics                the PE cycle of the beat
+G      fail of fth_pe_seq (flush, load or    path unit request picked before the   none
+       program error, CRC entry error,       fail checks
+       early stop), request pick of
+       fth_pe, fth_path metric adders
 =====  ====================================  ====================================  ==============
 
 - D was hidden behind A in the first run. ``s1_frame_r`` selects the running
@@ -3318,9 +3338,18 @@ E      ``head_r`` of ``fth_pe_prog``, beat   early stop registered in           
 - E was hidden behind C. The early stop of a frame waited for its next beat
   grant in the same cycle, and the fail it raised resets the frame in
   fth_path.
+- F was the worst path of run 3, with 0.109 ns to spare. It is registered
+  ahead of layout, because placement may take that margin.
+- G was found in the RTL, not in a run. Every other cause of a fail reaches
+  fth_path the way F did, because the fail of a frame drops it from the pick
+  of the frame that sends the next path unit request, and that pick steers
+  the metrics and penalties into the metric adders. The request is now picked
+  from the frames' requests before their fail checks, and the fail only
+  drops it. A frame that fails in its pick cycle makes the other frame wait
+  one cycle.
 - C and D together add 51 cycles on the worst code (see the latency budget).
-  A, B and E cost no decode cycle, because a failing frame ends anyway and
-  the decisions already wait for fth_path.
+  A, B, E, F and G cost no decode cycle, because a failing frame ends anyway
+  and the decisions already wait for fth_path.
 
 The three runs of fth_pe on the way, each of ``make synth DESIGN=fth_pe``,
 gave these figures.
@@ -3337,12 +3366,17 @@ run    groups  cells    area (um2)    WC slack   failing   worst path (cells of 
                                                            u_path/o_pm[108] (54)
 =====  ======  =======  ============  =========  ========  ========================  ===========
 
-The worst path left runs from a stage 7 macro read through its SECDED
+The worst path of run 3 ran from a stage 7 macro read through its SECDED
 decoder, the uncorrectable error and the fail of fth_pe_seq to the metric
-update of fth_path, with 0.109 ns to spare. Its slack can move either way
-after placement. Should it fail there, the uncorrectable error of the wide
-memory must be registered as the flop parity error is (group A), which costs
-no decode cycle.
+update of fth_path, with 0.109 ns to spare. Groups F and G were changed after
+run 3 and have not been synthesized. The machine was shared with other
+synthesis, simulation and layout jobs at a load of 20 to 30 on eight cores.
+A run of ``make synth DESIGN=fth_pe`` with F alone was stopped at the
+60-minute limit of the target with ABC on the third of the submodules. A run
+with F and G was stopped by hand after 33 minutes, with ten submodules
+mapped, because it could not finish within the limit. The slack of the
+engine with F and G, and its endpoints under 0.3 ns, are therefore not
+measured.
 
 Engine cells by module
 ~~~~~~~~~~~~~~~~~~~~~~
