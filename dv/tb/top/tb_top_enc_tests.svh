@@ -790,6 +790,17 @@ class fth_top_enc_tests;
                  $sformatf("%0s: %0s ran while ENC_EN was clear", what, jobs[i].describe()));
     end
 
+    // Descriptors read before the clear run to their status, then no job is held
+    foreach (jobs[i]) begin
+      if (jobs[i].number - first >= consumed) continue;
+      base.check(jobs[i].done && jobs[i].status[13:10] == JOB_OK && jobs[i].frame != null,
+                 $sformatf("%0s: %0s was read before the clear and has no JOB_OK status with the block quiet",
+                           what, jobs[i].describe()));
+    end
+    base.check(status[STATUS_ENC_IDLE] == 1'b1, $sformatf(
+               "%0s: ENC_IDLE reads 0 with ENC_EN clear and the block quiet, %0d of %0d read jobs with a status",
+               what, ran, consumed));
+
     // Set it again: the queue resumes, one status each
     env.apb.write(REG_CTRL, fth_enc_host::CTRL_BOTH);
     enable_cycle = env.ctl.cycle;
