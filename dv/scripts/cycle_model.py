@@ -21,13 +21,12 @@ CRC_LEN = 24
 SUBBLOCK = subblock_interleaving(np.arange(32)).astype(int).tolist()
 
 # ENGINE COSTS
-START = 38            # dispatch, load request, 32 beats, first root F beat
+START = 34            # after dispatch until the first root F beat, 32 load beats among them
 FLOP_GAP = 1          # operand register, then PE and write
 MACRO_READ = 1        # macro output and SECDED decode take one more cycle
-LEAF_PRE = 4          # PE, sort, merge register, then the path request
+LEAF_PRE = 4          # PE register, sort, merge register, then the path grant
 SPLIT_STEP = 2
-PATH_DONE = 1         # fth_path registers its done
-LEAF_END = 1          # decisions and pointers land, the next op issues
+PATH_DONE = 1         # leaf end, the next op issues in the cycle after
 COMB = 1
 FINAL = 6             # last CRC update, final choice request and answer
 TRACE_LAT = 2         # bit memory read and SECDED decode before the first pair
@@ -155,7 +154,7 @@ def count(program, opts):
             step = splits(op, 1 << stage)
             steps += step
             phases["split steps"] += SPLIT_STEP * step
-            phases["leaf end"] += PATH_DONE + LEAF_END
+            phases["leaf end"] += PATH_DONE
             live = min(LIST, live << step)
     trace = math.ceil(words / opts.trace_leaves)
     phases["final choice and traceback"] = FINAL + TRACE_LAT + trace + RESULT
