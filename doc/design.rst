@@ -1812,28 +1812,35 @@ them with splits, 49 internal nodes and 112 split steps when SPC nodes take
 ===============================================  ======
 phase (A = 140, AL 8)                            cycles
 ===============================================  ======
-dispatch, program start, channel LLR load        38
+dispatch to the first root F beat, channel load  34
 F and G data cycles, eight PEs per path          336
 dependent F and G latency                        59
-leaf preparation and path request                136
+leaf preparation and path grant                  136
 split steps, two-cycle loop                      224
-leaf end (fth_path done, decisions, next op)     68
+leaf end (fth_path done)                         34
 Comb                                             23
 final choice and traceback, two leaves a cycle   26
-total (target 900)                               910
+total (target 900)                               872
 ===============================================  ======
 
-The model gives 910 cycles at AL 16, 875 for A = 140 at AL 4 and 764 for
-A = 100 at AL 4, so ``make cycles`` fails its 900-cycle check. The engine
-testbench measures 872, 872, 838 and 733 cycles from dispatch to result for
-the same four codes on an idle engine without stalls (``make test-engine``,
-``latency``). The model charges four cycles of leaf preparation (PE
-register, sort, merge register and the path request) to every leaf with
-splits. In the engine a path request often waits for the previous leaf's CRC
-update or for rate-0 penalties in any case, so the two pipeline registers
-that the timing fixes added cost 51 cycles on the worst code, not the 68 that
-the model adds. The model was 842 cycles and the engine 821 before those
-registers.
+The model gives 872 cycles at AL 16, 838 for A = 140 at AL 4 and 733 for
+A = 100 at AL 4. The engine testbench measures the same four figures from
+dispatch to result on an idle engine without stalls (``make test-engine``,
+``latency``), so the model and the engine agree to the cycle on these codes.
+
+We checked the phases against a trace of the frame sequencer in that test,
+made with a bind module outside the project. On all four codes every leaf
+with splits waits exactly four cycles from the last beat of its F or G to the
+fth_path grant, because the leaf statistics become valid only then. The
+instruction after a leaf issues in the cycle after the leaf end, and 34
+cycles pass between the dispatch and the first root F beat. Each phase of the
+trace equals the model's phase above. The model used to charge one more
+cycle after every leaf end and four more at the start, 38 cycles too many on
+the worst code.
+
+The model charges no wait for the previous leaf's CRC update, for rate-0
+penalties or for the instruction supply. None of these delayed a grant or
+an issue on the four traced codes. Other codes were not traced.
 
 The plan's table summed to 918 cycles. These changes bring the engine under
 the target:
@@ -1847,8 +1854,8 @@ the target:
 - Leaf statistics are sorted in the cycle after the PE output and merged in
   the next, and the path request leaves from the merge register.
 
-Regrouping the PEs while fewer than eight paths live would give 822 cycles on
-every stage and 896 on the flop stages alone in the model (``--regroup``). It
+Regrouping the PEs while fewer than eight paths live would give 784 cycles on
+every stage and 858 on the flop stages alone in the model (``--regroup``). It
 is not built.
 
 fth_srch
@@ -3233,7 +3240,11 @@ E      ``head_r`` of ``fth_pe_prog``, beat   early stop registered in           
 - E was hidden behind C. The early stop of a frame waited for its next beat
   grant in the same cycle, and the fail it raised resets the frame in
   fth_path.
-- C and D together add 51 cycles on the worst code (see the latency budget).
+- C and D add two cycles to the wait of every leaf with splits for its path
+  grant, 68 cycles on the worst code (see the latency budget). The engine
+  measured 51 cycles more after all five groups than before them, so the
+  rest of the changes of that step gave back about 17 cycles, which we have
+  not traced.
   A, B and E cost no decode cycle, because a failing frame ends anyway and
   the decisions already wait for fth_path.
 

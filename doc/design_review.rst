@@ -100,9 +100,8 @@ First review
      - Regrouping, leaf work during the producing F or G, folded Comb, a
        two-cycle split loop. A cycle model precedes the engine RTL.
      - ``tb_engine`` test ``latency``: 872 cycles measured, after the leaf
-       pipeline registers of the timing fixes. ``make cycles`` models 910
-       cycles with them and fails its check (``design.rst``, latency
-       budget).
+       pipeline registers of the timing fixes. ``make cycles`` models the
+       same 872 cycles (``design.rst``, latency budget).
    * - 11
      - One wide RAM per frame and stage costs about seven times the macro
        area of its data.
@@ -150,8 +149,7 @@ Second review
        two-leaf traceback, and R0 metric updates overlap the next operation
        (``design.rst``, latency budget).
      - ``tb_engine`` test ``latency``: 872 cycles for N = 512, K = 164.
-       ``make cycles`` gave 842 cycles before the timing fixes and 910
-       after, above the measured figure and the target.
+       ``make cycles`` gives the same figure.
    * - B2
      - With a 2-bit tag, batches 4 to 7 failing and batch 8 being accepted,
        batch 4's late LLRs are stored as batch 8's candidates.

@@ -133,10 +133,6 @@ No unit has been placed or routed.
 - At AL 1 to 4, ingest into a bank drops to about 0.52 beats per cycle while
   four engines load from the same bank without pause (`tb_llr`).
 - PE regrouping while fewer than eight paths live is not built.
-- The engine cycle model (`make cycles`) counts 910 cycles for the worst
-  code, above the 900-cycle target, since the leaf statistics gained two
-  pipeline registers for timing. It charges them to every leaf with splits,
-  while the engine measures 872 cycles (`make test-engine`).
 - `enc_disable` prints but does not assert that a descriptor read before
   ENC_EN is cleared runs to its status and that ENC_IDLE then reads 1, which
   the specification now states.
