@@ -194,15 +194,13 @@ clean:
 # CI: the README's test command
 ci: lint elab test-coverage mutants-ci formal
 
-# The plain tests and the coverage run build their testbenches apart, so they
-# run side by side and the coverage output is summed up after the tests.
+# Every test runs once, in the coverage build, and the test count is repeated
+# after the coverage verdict.
 test-coverage:
-	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory coverage > $(BUILD)/coverage.log 2>&1 & pid=$$!; \
-	$(MAKE) --no-print-directory test; status=$$?; \
-	wait $$pid || status=1; \
-	grep -E '^coverage:|^test .*FAILED|passed, [0-9]+ failed' $(BUILD)/coverage.log || status=1; \
-	echo "coverage log: $(BUILD)/coverage.log, report: $(BUILD)/coverage/report"; \
+	@$(MAKE) --no-print-directory coverage; status=$$?; \
+	count=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(COV_REPORT)/tests.txt 2>/dev/null | tail -n 1); \
+	echo "coverage report: $(COV_REPORT), test logs: $(COV_BUILD)/logs"; \
+	if [ -n "$$count" ]; then echo "$$count"; else echo "test-coverage: the tests gave no count"; status=1; fi; \
 	exit $$status
 
 mutants-ci:

@@ -9,11 +9,11 @@ COV_REPORT := $(COV_BUILD)/report
 COV_TARGET := 90
 
 # The model self-tests build no RTL module. They read only the packages, and
-# their calls of package functions would mark RTL lines as covered.
-COV_MODEL_ONLY := vectors model model_proof srch_model
+# their calls of package functions would mark RTL lines as covered, so their
+# testbenches are built without coverage.
+COV_PLAIN_TOPS := tb_vectors tb_model_dec tb_model_proof tb_srch_model
 # The top-level groups go first to start the long tb_top build at once.
-COV_TESTS := $(filter top_%,$(TESTS)) $(filter-out top_% $(COV_MODEL_ONLY),$(TESTS))
-COV_KNOWN_FAIL := $(filter-out $(COV_MODEL_ONLY),$(KNOWN_FAIL))
+COV_TESTS := $(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))
 
 # Line and branch points and the cover points. Toggle coverage is not collected.
 COV_FLAGS := --coverage-line --coverage-user $(abspath $(COV_BUILD)/exclusions.vlt)
@@ -33,7 +33,7 @@ coverage:
 	@bash dv/coverage/exclusions.sh dv/coverage/exclusions $(COV_BUILD)/exclusions.new \
 	  $(COV_BUILD)/exclusions.txt
 	@stamp=$$(cat $(COV_BUILD)/exclusions.new $(COV_POINTS_TOP) $(COV_POINTS_ENGINE) \
-	  dv/coverage/verilate.sh <(echo "$(COV_FLAGS)") | md5sum); \
+	  dv/coverage/verilate.sh <(echo "$(COV_FLAGS) $(COV_PLAIN_TOPS)") | md5sum); \
 	if [ "$$stamp" != "$$(cat $(COV_BUILD)/stamp 2>/dev/null)" ]; then \
 	  echo "coverage: configuration changed, rebuilding every testbench"; \
 	  find $(COV_BUILD) -mindepth 1 -maxdepth 1 ! -name 'exclusions.*' -exec rm -rf {} +; \
@@ -45,9 +45,10 @@ coverage:
 	@start=$$(date +%s); \
 	COVERAGE_VERILATOR="$(VERILATOR)" COVERAGE_FLAGS="$(COV_FLAGS)" COVERAGE_DATA="$(COV_DATA)" \
 	COVERAGE_BIND_tb_top="$(COV_POINTS_TOP)" COVERAGE_BIND_tb_engine="$(COV_POINTS_ENGINE)" \
+	COVERAGE_PLAIN="$(COV_PLAIN_TOPS)" \
 	  $(MAKE) --no-print-directory test BUILD=$(COV_BUILD) JOBS=$(JOBS) \
 	  VERILATOR="bash $(abspath dv/coverage/verilate.sh)" \
-	  TESTS="$(COV_TESTS)" KNOWN_FAIL="$(COV_KNOWN_FAIL)" | tee $(COV_REPORT)/tests.txt; \
+	  TESTS="$(COV_TESTS)" | tee $(COV_REPORT)/tests.txt; \
 	status=$$?; \
 	echo "coverage: tests took $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \

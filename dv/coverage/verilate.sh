@@ -25,6 +25,14 @@ else
   bin="$mdir/$out"
 fi
 
+# MODEL SELF-TESTS
+# COVERAGE_PLAIN names the testbenches that are built as they are.
+for plain in ${COVERAGE_PLAIN:-}; do
+  if [ "$top" = "$plain" ]; then
+    exec "${COVERAGE_VERILATOR:-verilator}" "$@"
+  fi
+done
+
 # SLOW CODE AT -O0
 # Coverage puts tens of thousands of point registrations into the one-time
 # constructors, and gcc at -O1 had not finished those of tb_top after 40
