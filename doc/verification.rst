@@ -977,15 +977,20 @@ targets need all three points.
 Coverage
 --------
 
-``make coverage`` rebuilds every testbench of the CI test list with
-Verilator's line and user coverage. It runs the same test targets with the
-same seeds and merges the data of every run with ``verilator_coverage``, then
-reports line and branch coverage per RTL unit and in total. The target is
-90 % of the RTL's line points and of its branch points after exclusions,
-with every cover point of the test plan reached. ``make coverage`` fails when
-a test fails, when a run leaves no data, when either figure is below 90 % or
-when a cover point is not reached. ``make ci`` runs it beside the plain
-tests (``test-coverage``), because the two build their testbenches apart.
+``make coverage`` builds every testbench of the CI test list with
+Verilator's line and user coverage and assertions on. It runs the same test
+targets with the same seeds, each reporting pass or fail, and merges the data
+of every run with ``verilator_coverage``, then reports line and branch
+coverage per RTL unit and in total. The target is 90 % of the RTL's line
+points and of its branch points after exclusions, with every cover point of
+the test plan reached. ``make coverage`` fails when a test fails, when a run
+leaves no data, when either figure is below 90 % or when a cover point is not
+reached.
+
+In CI the tests run only here. ``make test-coverage`` calls ``make
+coverage`` and then repeats the count of passed and failed tests as its last
+line. ``make test`` still builds and runs the same tests without coverage in
+``$(BUILD)``, for runs outside CI.
 
 Builds and runs
 ~~~~~~~~~~~~~~~
@@ -1011,8 +1016,10 @@ constructors as well, so the script passes it as ``OPT_FAST`` and
 ``OPT_GLOBAL`` instead.
 
 The model self-tests (``vectors``, ``model``, ``model_proof`` and
-``srch_model``) are left out. They build no RTL module, and the package
-functions that the model calls would be counted as covered by them.
+``srch_model``) run in the coverage build as well, but the script builds
+their testbenches (``COV_PLAIN_TOPS``) without coverage. They build no RTL
+module, and the package functions that the model calls would be counted as
+covered by them.
 Testbench, model and formal checker files are not instrumented. Toggle
 coverage is not collected.
 

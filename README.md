@@ -51,22 +51,24 @@ Software uses `sw/fth_regs.h`.
 ## Running
 
 `make ci` runs lint, the elaboration check, the unit and top-level tests
-with the coverage run beside them, the mutants of the units whose tests pass
-and the formal proofs. It is the test command of
+once with coverage collected (`make test-coverage`), the mutants of the units
+whose tests pass and the formal proofs. It is the test command of
 continuous integration (`.ci/run`). Single parts:
 
 - `make lint`: Verilator `-Wall` and slang (warnings as errors) on each
   shipped build, and on fth_path, fth_crc and fth_pe at the proof size
   (list size 4, N = 16, set by `FTH_PROOF_SIZE` in `fth_pkg`).
-- `make test`: every testbench; the last line counts passed and failed.
+- `make test`: every testbench without coverage; the last line counts
+  passed and failed.
 - `make elab`: Yosys with `read_slang` on each shipped build and on the
   proof-size builds, failing on a latch, logic loop, undriven or multiply
   driven net.
 - `make mutants`: every deliberate test bug of `dv/mutants/mutants.tsv`.
-- `make coverage`: every testbench rebuilt with Verilator line coverage
-  and the test plan's cover points, merged and reported per RTL unit against
-  90 % of line and branch points (`dv/coverage/exclusions` lists what is
-  excluded and why).
+- `make coverage`: every test of `make test`, built with Verilator line
+  coverage and the test plan's cover points, merged and reported per RTL
+  unit against 90 % of line and branch points (`dv/coverage/exclusions`
+  lists what is excluded and why). `make test-coverage` runs it and repeats
+  the test count as its last line.
 - `make formal`: the SymbiYosys proofs of `dv/formal` and the same
   properties as SVA in Verilator.
 - `make synth DESIGN=<unit>` (outside CI): synthesis and a pre-placement
