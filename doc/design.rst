@@ -3240,11 +3240,11 @@ E      ``head_r`` of ``fth_pe_prog``, beat   early stop registered in           
 - E was hidden behind C. The early stop of a frame waited for its next beat
   grant in the same cycle, and the fail it raised resets the frame in
   fth_path.
-- C and D add two cycles to the wait of every leaf with splits for its path
-  grant, 68 cycles on the worst code (see the latency budget). The engine
-  measured 51 cycles more after all five groups than before them, so the
-  rest of the changes of that step gave back about 17 cycles, which we have
-  not traced.
+- C and D each add one cycle to the wait of a leaf with splits for its path
+  grant, which now takes four cycles on every such leaf of the worst code
+  (see the latency budget). The engine testbench measured 821 cycles before
+  the five groups and 872 after them. We have not traced the RTL from before
+  the fixes, so it is not known why the rise is 51 cycles and not 68.
   A, B and E cost no decode cycle, because a failing frame ends anyway and
   the decisions already wait for fth_path.
 
