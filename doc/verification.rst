@@ -1703,7 +1703,29 @@ Mutants
 
 Two mutants of the fth_rm and fth_ras shares survived their unit tests on the
 first run. We settled one by an equivalence proof and the other with a new
-test case, so the table still holds two waivers (M02 and M24).
+test case. The table holds two waivers, M02 and M24, because neither an eqy
+proof nor a test can settle them. Both are equivalent only in the context of
+the unit, not at the ports of the module they change, and eqy compares a
+module at its ports in every cycle.
+
+M02 lets the fth_frz_walk leave W_HEAD when either ``i_crc_ready`` or
+``advance`` is high, where the original needs both. Inside fth_frz both are
+always high in W_HEAD. A compile starts only while the walk is idle with an
+empty word FIFO, so ``advance`` holds. The CRC tables start with the mask and
+are ready about 44 cycles later, while the mask scan always takes 64 cycles,
+so ``i_crc_ready`` holds too. A proof on the whole compiler would need an
+induction deeper than that scan, and we did not run one.
+
+M24 loads the payload and CRC outputs of ``fth_srch_dil`` in every state
+except DIL_SHIFT. In the ``o_done`` cycle they still hold the value from before
+the last scan step, and one cycle later the final value. ``fth_srch_rec`` reads
+them only from the next cycle on, and starts no other deinterleave until its
+record is written, so records and detection inserts are unchanged. Its
+``o_data`` differs in the ``o_done`` cycle, while ``o_data_valid`` is low.
+We ran eqy on ``fth_srch_rec`` with the original as gold and the mutant as
+gate, with the settings of the M30 script. The whole run reached our
+15-minute limit with 179 of 1,313 partitions proved. The partition of
+``u_dil.o_payload``, run alone, fails in the base case at step 1.
 
 M30 runs the bank loop of ``fth_rm_cw_store`` one pass past CW_BANKS. The
 extra pass reads claim and release bits out of range and writes state out of
