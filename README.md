@@ -164,5 +164,7 @@ No unit has been placed or routed.
   RTL's assertions and the shipped-size tests. The properties follow slots,
   not data: a survivor given the wrong ancestor's pointers is caught only by
   the comparison with the model.
-- Two mutants are waived by reasoning, without an equivalence proof
+- Two mutants (M02, M24) stay waived without an equivalence proof. Each is
+  equivalent only within its unit, not at the ports of the module it
+  changes, so eqy cannot prove it and no test can reach the difference
   (`dv/mutants/mutants.tsv`).
