@@ -1713,8 +1713,12 @@ M02 lets the fth_frz_walk leave W_HEAD when either ``i_crc_ready`` or
 always high in W_HEAD. A compile starts only while the walk is idle with an
 empty word FIFO, so ``advance`` holds. The CRC tables start with the mask and
 are ready about 44 cycles later, while the mask scan always takes 64 cycles,
-so ``i_crc_ready`` holds too. A proof on the whole compiler would need an
-induction deeper than that scan, and we did not run one.
+so ``i_crc_ready`` holds too. We ran eqy on ``fth_frz_walk`` with the
+original as gold and the mutant as gate, with the settings of the M30
+script. Partitioning the module took longer than our 40-minute limit on the
+shared machine, and the partition of ``state_r``, run alone, fails in the
+base case at step 3. A proof on the whole compiler would need an induction
+deeper than the 64-cycle scan, and we did not run one.
 
 M24 loads the payload and CRC outputs of ``fth_srch_dil`` in every state
 except DIL_SHIFT. In the ``o_done`` cycle they still hold the value from before
