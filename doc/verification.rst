@@ -1265,6 +1265,32 @@ does not match, and the outer arm reads zero while the inner else arm inside
 it was hit 32,123 times. They are the same Verilator fault and count as
 missed in the figures above.
 
+Run time in CI
+~~~~~~~~~~~~~~
+
+``make ci`` used to run ``make test`` and ``make coverage`` side by side, so
+every testbench was built and run twice, once plain and once with coverage.
+``.ci/run`` then took 48 minutes and 216 CPU minutes on eight cores, and a
+two-core machine would have come close to the 120-minute limit of a CI run.
+``make test-coverage`` now runs every test once, in the coverage build, and
+the plain build and run of every testbench are gone. No test or check was
+dropped: each test still reports pass or fail, the count of passed and
+failed tests is the last line, and the coverage report, its exclusions and
+its 90 % checks are unchanged.
+
+We measured ``make test-coverage JOBS=3`` with ``/usr/bin/time`` on the
+shared eight-core machine. Other jobs kept its load average between 25 and
+33 and its memory nearly full during the run, so wall times are several
+times those of an idle machine, and even the CPU times are inflated by the
+contention (a tenth of them is system time).
+
+MEASURED_TABLE
+
+The old arrangement could not be measured in the same session. Its run in a
+copy of the tree ended without a report, and there was no time to repeat it.
+
+MEASURED_ESTIMATE
+
 Formal proofs
 -------------
 
@@ -1707,6 +1733,12 @@ test case. The table holds two waivers, M02 and M24, because neither an eqy
 proof nor a test can settle them. Both are equivalent only in the context of
 the unit, not at the ports of the module they change, and eqy compares a
 module at its ports in every cycle.
+
+We ran both rows in copies made by ``dv/mutants/run.sh``. Its builds hit the
+time limit on the loaded machine, so we finished the builds and ran the unit
+tests by hand in the same copies: ``make test-frz`` passes on M02 (seeds 1 and
+2) and ``make test-srch`` passes on M24 (seeds 1 and 2, ``dup_crc``
+included), so both mutants survive their tests.
 
 M02 lets the fth_frz_walk leave W_HEAD when either ``i_crc_ready`` or
 ``advance`` is high, where the original needs both. Inside fth_frz both are
