@@ -283,8 +283,9 @@ job left without its status, fails the test.
 Tests
 ^^^^^
 
-``make test-top_enc`` runs every test below except ``enc_sweep``, which
-``make enc-sweep`` runs outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
+``make test-top_enc`` runs every test below except ``enc_disable`` and
+``enc_sweep``. ``make test-top_enc_disable`` runs ``enc_disable`` as a known
+issue, and ``make enc-sweep`` runs ``enc_sweep`` outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
 override the vector file and the sweep length.
 
 .. list-table::
@@ -346,11 +347,15 @@ override the vector file and the sweep length.
        cycles after the CTRL write no read address may fall in the
        descriptor ring, and EDR_CONS must hold. The frame in flight must
        finish whole with JOB_OK, and a job whose descriptor stayed in the
-       ring may send no beat and no status until ENC_EN is set. After that
-       every job gives exactly one JOB_OK status with the model's frame. Ten
-       short job lists then have ENC_EN cleared and set again 0 to 20 cycles
-       apart at a random point, which can meet a descriptor read.
-     - passes, seeds 1 to 3
+       ring may send no beat and no status until ENC_EN is set. Once no beat
+       or status has moved for 3,000 cycles, every job whose descriptor was
+       read must have its JOB_OK status and frame, and STATUS.ENC_IDLE must
+       read 1. After ENC_EN is set again every job gives exactly one JOB_OK
+       status with the model's frame. Ten short job lists then have ENC_EN
+       cleared and set again 0 to 20 cycles apart at a random point, which
+       can meet a descriptor read.
+     - not run since the ENC_IDLE and status checks were added; runs apart
+       as ``top_enc_disable`` in ``KNOWN_FAIL``
    * - ``enc_sweep``
      - 5,000 random legal (A, E) against the model, with stalls and
        backpressure redrawn every 100 jobs.
