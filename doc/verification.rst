@@ -1289,12 +1289,49 @@ shared eight-core machine. Other jobs kept its load average between 25 and
 times those of an idle machine, and even the CPU times are inflated by the
 contention (a tenth of them is system time).
 
-MEASURED_TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - part
+     - CPU minutes
+     - wall minutes
+     - measured by
+   * - new: the 19 unit-level tests and model self-tests, coverage build
+       (model self-tests built plain)
+     - 54
+     - 95.5
+     - ``make test-coverage JOBS=3``, less about 10 CPU minutes of a
+       ``tb_top`` build that the kernel's out-of-memory killer stopped
+   * - old: the same 19 tests, plain build
+     - 33.6
+     - 26.9
+     - ``make test JOBS=2`` with ``TESTS`` set to those 19 tests
+   * - new: ``tb_top`` coverage build and the five top-level groups
+     - not measured
+     - 
+     - the build was still compiling when this note was written
+
+The first run gave 64.3 CPU minutes (10.3 of them system time) over 95.5
+minutes. All 19 tests passed, and the five top-level groups were reported as
+failed because their ``tb_top`` build had been killed. The output showed
+each test's pass or fail line, the coverage report and verdicts, and the
+count (``19 passed, 5 failed``) as the last line.
 
 The old arrangement could not be measured in the same session. Its run in a
 copy of the tree ended without a report, and there was no time to repeat it.
 
-MEASURED_ESTIMATE
+On the unit-level tests the plain part cost 33.6 CPU minutes beside 54 for
+the coverage part, so dropping it saves 38 % of their CPU time. The saving
+of the whole CI run is at least those 33.6 CPU minutes, so the 216 CPU
+minutes of ``.ci/run`` fall to at most 182. The plain ``tb_top`` build and
+the plain top-level runs are saved as well, but we could not measure them.
+With both cores busy, 182 CPU minutes take 91 minutes on two cores. Lint,
+elaboration and the proofs run one process at a time, which adds to that,
+and the top-level saving takes away from it. These are estimates from the
+figures above, not runs: we did not run ``.ci/run`` or ``make ci`` on eight
+or on two cores after the change, so neither the half-hour aim on eight
+cores nor the margin on two cores is shown.
 
 Formal proofs
 -------------
