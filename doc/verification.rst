@@ -1283,11 +1283,12 @@ dropped: each test still reports pass or fail, the count of passed and
 failed tests is the last line, and the coverage report, its exclusions and
 its 90 % checks are unchanged.
 
-We measured ``make test-coverage JOBS=3`` with ``/usr/bin/time`` on the
-shared eight-core machine. Other jobs kept its load average between 25 and
-33 and its memory nearly full during the run, so wall times are several
-times those of an idle machine, and even the CPU times are inflated by the
-contention (a tenth of them is system time).
+We measured with ``/usr/bin/time`` on the shared eight-core machine. Other
+jobs kept its load average between 25 and 33 during the coverage run and
+near 15 during the plain run, with its memory nearly full, so wall times are
+several times those of an idle machine. The CPU times are inflated by the
+contention as well, the coverage run's more than the plain run's (a sixth
+of the coverage run's time is system time, against 4 % of the plain run's).
 
 .. list-table::
    :header-rows: 1
