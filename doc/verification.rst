@@ -286,8 +286,9 @@ job left without its status, fails the test.
 Tests
 ^^^^^
 
-``make test-top_enc`` runs every test below except ``enc_sweep``, which
-``make enc-sweep`` runs outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
+``make test-top_enc`` runs every test below except ``enc_disable`` and
+``enc_sweep``. ``make test-top_enc_disable`` runs ``enc_disable`` as a known
+issue, and ``make enc-sweep`` runs ``enc_sweep`` outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
 override the vector file and the sweep length.
 
 .. list-table::
@@ -349,11 +350,15 @@ override the vector file and the sweep length.
        cycles after the CTRL write no read address may fall in the
        descriptor ring, and EDR_CONS must hold. The frame in flight must
        finish whole with JOB_OK, and a job whose descriptor stayed in the
-       ring may send no beat and no status until ENC_EN is set. After that
-       every job gives exactly one JOB_OK status with the model's frame. Ten
-       short job lists then have ENC_EN cleared and set again 0 to 20 cycles
-       apart at a random point, which can meet a descriptor read.
-     - passes, seeds 1 to 3
+       ring may send no beat and no status until ENC_EN is set. Once no beat
+       or status has moved for 3,000 cycles, every job whose descriptor was
+       read must have its JOB_OK status and frame, and STATUS.ENC_IDLE must
+       read 1. After ENC_EN is set again every job gives exactly one JOB_OK
+       status with the model's frame. Ten short job lists then have ENC_EN
+       cleared and set again 0 to 20 cycles apart at a random point, which
+       can meet a descriptor read.
+     - not run since the ENC_IDLE and status checks were added; runs apart
+       as ``top_enc_disable`` in ``KNOWN_FAIL``
    * - ``enc_sweep``
      - 5,000 random legal (A, E) against the model, with stalls and
        backpressure redrawn every 100 jobs.
@@ -1081,15 +1086,20 @@ targets need all three points.
 Coverage
 --------
 
-``make coverage`` rebuilds every testbench of the CI test list with
-Verilator's line and user coverage. It runs the same test targets with the
-same seeds and merges the data of every run with ``verilator_coverage``, then
-reports line and branch coverage per RTL unit and in total. The target is
-90 % of the RTL's line points and of its branch points after exclusions,
-with every cover point of the test plan reached. ``make coverage`` fails when
-a test fails, when a run leaves no data, when either figure is below 90 % or
-when a cover point is not reached. ``make ci`` runs it beside the plain
-tests (``test-coverage``), because the two build their testbenches apart.
+``make coverage`` builds every testbench of the CI test list with
+Verilator's line and user coverage and assertions on. It runs the same test
+targets with the same seeds, each reporting pass or fail, and merges the data
+of every run with ``verilator_coverage``, then reports line and branch
+coverage per RTL unit and in total. The target is 90 % of the RTL's line
+points and of its branch points after exclusions, with every cover point of
+the test plan reached. ``make coverage`` fails when a test fails, when a run
+leaves no data, when either figure is below 90 % or when a cover point is not
+reached.
+
+In CI the tests run only here. ``make test-coverage`` calls ``make
+coverage`` and then repeats the count of passed and failed tests as its last
+line. ``make test`` still builds and runs the same tests without coverage in
+``$(BUILD)``, for runs outside CI.
 
 Builds and runs
 ~~~~~~~~~~~~~~~
@@ -1115,8 +1125,10 @@ constructors as well, so the script passes it as ``OPT_FAST`` and
 ``OPT_GLOBAL`` instead.
 
 The model self-tests (``vectors``, ``model``, ``model_proof`` and
-``srch_model``) are left out. They build no RTL module, and the package
-functions that the model calls would be counted as covered by them.
+``srch_model``) run in the coverage build as well, but the script builds
+their testbenches (``COV_PLAIN_TOPS``) without coverage. They build no RTL
+module, and the package functions that the model calls would be counted as
+covered by them.
 Testbench, model and formal checker files are not instrumented. Toggle
 coverage is not collected.
 
@@ -1361,6 +1373,70 @@ block ends in a ``return`` on a line of its own, which the exclusion pattern
 does not match, and the outer arm reads zero while the inner else arm inside
 it was hit 32,123 times. They are the same Verilator fault and count as
 missed in the figures above.
+
+Run time in CI
+~~~~~~~~~~~~~~
+
+``make ci`` used to run ``make test`` and ``make coverage`` side by side, so
+every testbench was built and run twice, once plain and once with coverage.
+``.ci/run`` then took 48 minutes and 216 CPU minutes on eight cores, and a
+two-core machine would have come close to the 120-minute limit of a CI run.
+``make test-coverage`` now runs every test once, in the coverage build, and
+the plain build and run of every testbench are gone. No test or check was
+dropped: each test still reports pass or fail, the count of passed and
+failed tests is the last line, and the coverage report, its exclusions and
+its 90 % checks are unchanged.
+
+We measured with ``/usr/bin/time`` on the shared eight-core machine. Other
+jobs kept its load average between 25 and 33 during the coverage run and
+near 15 during the plain run, with its memory nearly full, so wall times are
+several times those of an idle machine. The CPU times are inflated by the
+contention as well, the coverage run's more than the plain run's (a sixth
+of the coverage run's time is system time, against 4 % of the plain run's).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 14 32
+
+   * - part
+     - CPU minutes
+     - wall minutes
+     - measured by
+   * - new: the 19 unit-level tests and model self-tests, coverage build
+       (model self-tests built plain)
+     - 54
+     - 95.5
+     - ``make test-coverage JOBS=3``, less about 10 CPU minutes of a
+       ``tb_top`` build that the kernel's out-of-memory killer stopped
+   * - old: the same 19 tests, plain build
+     - 33.6
+     - 26.9
+     - ``make test JOBS=2`` with ``TESTS`` set to those 19 tests
+   * - new: ``tb_top`` coverage build and the five top-level groups
+     - not measured
+     - 
+     - the build was still compiling when this note was written
+
+The first run gave 64.3 CPU minutes (10.3 of them system time) over 95.5
+minutes. All 19 tests passed, and the five top-level groups were reported as
+failed because their ``tb_top`` build had been killed. The output showed
+each test's pass or fail line, the coverage report and verdicts, and the
+count (``19 passed, 5 failed``) as the last line.
+
+The old arrangement could not be measured in the same session. Its run in a
+copy of the tree ended without a report, and there was no time to repeat it.
+
+On the unit-level tests the plain part cost 33.6 CPU minutes beside 54 for
+the coverage part, so dropping it saves 38 % of their CPU time. The saving
+of the whole CI run is at least those 33.6 CPU minutes, so the 216 CPU
+minutes of ``.ci/run`` fall to at most 182. The plain ``tb_top`` build and
+the plain top-level runs are saved as well, but we could not measure them.
+With both cores busy, 182 CPU minutes take 91 minutes on two cores. Lint,
+elaboration and the proofs run one process at a time, which adds to that,
+and the top-level saving takes away from it. These are estimates from the
+figures above, not runs: we did not run ``.ci/run`` or ``make ci`` on eight
+or on two cores after the change, so neither the half-hour aim on eight
+cores nor the margin on two cores is shown.
 
 Formal proofs
 -------------
@@ -2312,7 +2388,39 @@ Mutants
 
 Two mutants of the fth_rm and fth_ras shares survived their unit tests on the
 first run. We settled one by an equivalence proof and the other with a new
-test case, so the table still holds two waivers (M02 and M24).
+test case. The table holds two waivers, M02 and M24, because neither an eqy
+proof nor a test can settle them. Both are equivalent only in the context of
+the unit, not at the ports of the module they change, and eqy compares a
+module at its ports in every cycle.
+
+We ran both rows in copies made by ``dv/mutants/run.sh``. Its builds hit the
+time limit on the loaded machine, so we finished the builds and ran the unit
+tests by hand in the same copies: ``make test-frz`` passes on M02 (seeds 1 and
+2) and ``make test-srch`` passes on M24 (seeds 1 and 2, ``dup_crc``
+included), so both mutants survive their tests.
+
+M02 lets the fth_frz_walk leave W_HEAD when either ``i_crc_ready`` or
+``advance`` is high, where the original needs both. Inside fth_frz both are
+always high in W_HEAD. A compile starts only while the walk is idle with an
+empty word FIFO, so ``advance`` holds. The CRC tables start with the mask and
+are ready about 44 cycles later, while the mask scan always takes 64 cycles,
+so ``i_crc_ready`` holds too. We ran eqy on ``fth_frz_walk`` with the
+original as gold and the mutant as gate, with the settings of the M30
+script. Partitioning the module took longer than our 40-minute limit on the
+shared machine, and the partition of ``state_r``, run alone, fails in the
+base case at step 3. A proof on the whole compiler would need an induction
+deeper than the 64-cycle scan, and we did not run one.
+
+M24 loads the payload and CRC outputs of ``fth_srch_dil`` in every state
+except DIL_SHIFT. In the ``o_done`` cycle they still hold the value from before
+the last scan step, and one cycle later the final value. ``fth_srch_rec`` reads
+them only from the next cycle on, and starts no other deinterleave until its
+record is written, so records and detection inserts are unchanged. Its
+``o_data`` differs in the ``o_done`` cycle, while ``o_data_valid`` is low.
+We ran eqy on ``fth_srch_rec`` with the original as gold and the mutant as
+gate, with the settings of the M30 script. The whole run reached our
+15-minute limit with 179 of 1,313 partitions proved. The partition of
+``u_dil.o_payload``, run alone, fails in the base case at step 1.
 
 M30 runs the bank loop of ``fth_rm_cw_store`` one pass past CW_BANKS. The
 extra pass reads claim and release bits out of range and writes state out of

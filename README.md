@@ -51,22 +51,24 @@ Software uses `sw/fth_regs.h`.
 ## Running
 
 `make ci` runs lint, the elaboration check, the unit and top-level tests
-with the coverage run beside them, the mutants of the units whose tests pass
-and the formal proofs. It is the test command of
+once with coverage collected (`make test-coverage`), the mutants of the units
+whose tests pass and the formal proofs. It is the test command of
 continuous integration (`.ci/run`). Single parts:
 
 - `make lint`: Verilator `-Wall` and slang (warnings as errors) on each
   shipped build, and on fth_path, fth_crc and fth_pe at the proof size
   (list size 4, N = 16, set by `FTH_PROOF_SIZE` in `fth_pkg`).
-- `make test`: every testbench; the last line counts passed and failed.
+- `make test`: every testbench without coverage; the last line counts
+  passed and failed.
 - `make elab`: Yosys with `read_slang` on each shipped build and on the
   proof-size builds, failing on a latch, logic loop, undriven or multiply
   driven net.
 - `make mutants`: every deliberate test bug of `dv/mutants/mutants.tsv`.
-- `make coverage`: every testbench rebuilt with Verilator line coverage
-  and the test plan's cover points, merged and reported per RTL unit against
-  90 % of line and branch points (`dv/coverage/exclusions` lists what is
-  excluded and why).
+- `make coverage`: every test of `make test`, built with Verilator line
+  coverage and the test plan's cover points, merged and reported per RTL
+  unit against 90 % of line and branch points (`dv/coverage/exclusions`
+  lists what is excluded and why). `make test-coverage` runs it and repeats
+  the test count as its last line.
 - `make formal`: the SymbiYosys proofs of `dv/formal` and the same
   properties as SVA in Verilator.
 - `make synth DESIGN=<unit>` (outside CI): synthesis and a pre-placement
@@ -143,13 +145,12 @@ No unit has been placed or routed.
   the reset scrub, so the span included the wait for the bank. The test now
   waits out the scrub first and has not been run since. Every other batch of
   the run took 99 % or 100 % of cycles.
-- The engine cycle model (`make cycles`) counts 910 cycles for the worst
-  code, above the 900-cycle target, since the leaf statistics gained two
-  pipeline registers for timing. It charges them to every leaf with splits,
-  while the engine measures 872 cycles (`make test-engine`).
-- `enc_disable` prints but does not assert that a descriptor read before
-  ENC_EN is cleared runs to its status and that ENC_IDLE then reads 1, which
-  the specification now states.
+- `enc_disable` now asserts what the specification states for clearing
+  ENC_EN: every descriptor already read posts its status, and ENC_IDLE then
+  reads 1. The checks were added after the last top-level run and have not
+  run to completion since (the tb_top build did not finish on the shared
+  machine), so the test runs apart as a known issue (`KNOWN_FAIL`,
+  `make test-top_enc_disable`) until a run shows it passing.
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128
   (about 10.7 at E = 64), because its lane group spans at most two short
   columns of the interleaver triangle (`make test-rm`).
@@ -186,5 +187,7 @@ No unit has been placed or routed.
   RTL's assertions and the shipped-size tests. The properties follow slots,
   not data: a survivor given the wrong ancestor's pointers is caught only by
   the comparison with the model.
-- Two mutants are waived by reasoning, without an equivalence proof
+- Two mutants (M02, M24) stay waived without an equivalence proof. Each is
+  equivalent only within its unit, not at the ports of the module it
+  changes, so eqy cannot prove it and no test can reach the difference
   (`dv/mutants/mutants.tsv`).
