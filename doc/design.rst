@@ -1115,7 +1115,7 @@ the other bank
 loads that end during a same-bank       120, 142, 143, 149 and 128 cycles
 ingest, request to last beat, average   at AL 1, 2, 4, 8 and 16
 load alone, request to last beat        40 cycles at every N
-four sibling loads one cycle apart      40 cycles each
+four sibling loads one cycle apart      40 cycles at most
 ======================================  ========================================
 
 Before the banks were split, the drain and the loads took turns on a
@@ -1126,7 +1126,10 @@ Both sets of figures come from the same test, so the loads are still slowed
 by the drain but no longer slow it. A load waits for its turn among the four
 engines and for a clashing write, which explains most of the gap to the
 load-alone figure. The load-alone time is the request cycle, the four-cycle
-wait for siblings, 32 sub-block cycles and three pipeline cycles.
+wait for siblings, 32 sub-block cycles and three pipeline cycles. Siblings
+that ask one cycle apart all start when the last of them has asked, so they
+end together and the later ones take 39, 38 and 37 cycles from their own
+requests. The test reports the longest.
 
 Synthesis
 ~~~~~~~~~
@@ -1153,9 +1156,9 @@ bank read to load rotate register   +1.361 ns
 ==================================  ======================================
 
 The split costs macro area. The unit had 8 fakeram7_2048x39 macros and
-31,534 um2 before, and the banks now take 44,700 um2 of macros, about 3 % of
-fth_top. A half of 1,024 words would leave half of each fakeram7_2048x39
-empty (16 macros, 54,200 um2). fakeram7_256x256 pads the 137-bit code word
+31,534 um2 before. The banks took about 27,100 um2 of macros and now take
+44,700 um2, so fth_top grows by about 17,600 um2 (3 %) and by 8 macros. A
+half of 1,024 words would leave half of each fakeram7_2048x39 empty (16 macros, 54,200 um2). fakeram7_256x256 pads the 137-bit code word
 to 256 bits but needs only four macros a half. Narrower macros waste less,
 at the price of many more instances: fakeram7_256x32 would take about
 28,100 um2 in 80 macros, and fakeram_256x64 about 33,700 um2 in 48. We kept

@@ -171,3 +171,75 @@ Second review
      - The failed status waits in a holding register and later statuses wait
        behind it (``interface.rst``, Statuses and ordering).
      - ``tb_csr`` log-full case.
+
+Review of the bank split
+------------------------
+
+The LLR banks were later split by word parity into two one-port halves, so
+that the drain of the staging accumulator and the engine loads no longer take
+turns on one port (``design.rst``, fth_llr). This change was reviewed from the
+notes alone by a reviewer who had no part in it. The arbitration between
+drain writes and load reads held in every case worked: the drain queue never
+holds more than two words, a write waits at most one cycle and a load read
+at most two, two words of one candidate always fall on opposite halves, a
+load never meets a queued word of its own candidate, and the bank handover,
+an abort with words queued, a reset in mid-operation and an uncorrectable
+error in either half behave as the notes state. The faults below were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - C1
+     - Two idle engines take hypotheses of two AL 8 candidates of one bank
+       on consecutive cycles. The bank gives one load read a cycle, so the
+       second load and most of the first take turns, and the first load
+       ends after about 71 cycles instead of 40. On top of the 879 cycles of
+       ``perf_latency`` this passes 900. With four engines on four
+       candidates a load takes about 136 cycles. This was already so before
+       the split.
+     - high
+     - Not fixed. A bank can serve one load read per half and cycle now,
+       which would halve the contention, or a free frame could load its
+       channel memory before dispatch. README lists it as a known issue.
+     - Not yet written: a latency test with four loads of different
+       candidates from one bank.
+   * - C2
+     - A batch in falling level order (AL 16, then AL 1, then another
+       candidate) stalls ingest. The AL 1 candidate fills the second
+       staging half in 7 cycles, while the AL 16 candidate still drains its
+       32 words from the first, so the next candidate waits up to 25
+       cycles. Rising order never stalls. This was already so before the
+       split.
+     - medium
+     - Not fixed. README lists it as a known issue against the one beat per
+       cycle of ``interface.rst``.
+     - Not yet written: an ingest-rate test with levels mixed in one batch.
+   * - C3
+     - The notes gave four sibling loads one cycle apart as 40 cycles each,
+       which the stated rules cannot give.
+     - low
+     - The notes now say 40 cycles at most, and why the later siblings take
+       fewer.
+     - ``tb_llr`` latency case.
+   * - C4
+     - The notes gave the new bank macros as about 3 % of fth_top, which is
+       their growth, not their share.
+     - low
+     - Corrected in the notes.
+     - ``make synth DESIGN=fth_llr``.
+   * - C5
+     - The rule for two queued words leaves open what a load that wants the
+       half of the second word does, and whether the placeholder of a bad
+       candidate counts as a queued word. One reading gives a load three
+       waits in a row, not two.
+     - low
+     - Not fixed in the notes. The assertions ``a_queue_backlog`` and
+       ``a_urgent_granted`` of ``fth_llr_stage`` bound the drain queue and
+       the write waits. No assertion bounds the waits of a load.
+     - ``tb_llr`` rate and bit-flip cases.

@@ -139,6 +139,17 @@ No unit has been placed or routed.
 - The engine count is a package constant, and fth_llr, fth_srch and fth_csr
   do not build with fewer than four engines, so there is no reduced fth_top.
 - PE regrouping while fewer than eight paths live is not built.
+- Engine loads of different candidates from one bank take turns on its
+  single load read per cycle. Two idle engines that take AL 8 hypotheses of
+  two candidates at once lengthen the first load by about 31 cycles, which
+  takes dispatch to result past 900 cycles, and four such loads take about
+  136 cycles each. This was found by reading the notes and is not measured
+  (`doc/design_review.rst`, C1).
+- A batch whose candidates fall in aggregation level (AL 8 or 16 followed by
+  AL 1) stalls ingest for up to 25 cycles while the staging half of the
+  large candidate drains, against one beat per cycle at every level in
+  `doc/interface.rst`. This was found by reading the notes and is not
+  measured (`doc/design_review.rst`, C2).
 - In the last run of `make test-top_main`, `ingest_rate` failed on its first
   AL 1 batch (66 % of cycles). The test sent that batch's beats 2,000 cycles
   after submitting it, which fell before the descriptor fetch that follows
