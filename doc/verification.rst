@@ -283,9 +283,8 @@ job left without its status, fails the test.
 Tests
 ^^^^^
 
-``make test-top_enc`` runs every test below except ``enc_disable`` and
-``enc_sweep``. ``make test-top_enc_disable`` runs ``enc_disable`` as a known
-issue, and ``make enc-sweep`` runs ``enc_sweep`` outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
+``make test-top_enc`` runs every test below except ``enc_sweep``, which
+``make enc-sweep`` runs outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
 override the vector file and the sweep length.
 
 .. list-table::
@@ -354,8 +353,7 @@ override the vector file and the sweep length.
        status with the model's frame. Ten short job lists then have ENC_EN
        cleared and set again 0 to 20 cycles apart at a random point, which
        can meet a descriptor read.
-     - not run since the ENC_IDLE and status checks were added; runs apart
-       as ``top_enc_disable`` in ``KNOWN_FAIL``
+     - passes, seeds 1 to 3 (in the coverage build, run alone)
    * - ``enc_sweep``
      - 5,000 random legal (A, E) against the model, with stalls and
        backpressure redrawn every 100 jobs.

@@ -1,15 +1,11 @@
 # ENCODE PATH AT THE TOP LEVEL
-TOP_ENC_TESTS := enc_selfcheck,enc_vectors,enc_illegal,enc_axi_err,enc_abort,enc_with_search,enc_throughput,enc_ring_full
+TOP_ENC_TESTS := enc_selfcheck,enc_vectors,enc_illegal,enc_axi_err,enc_abort,enc_with_search,enc_throughput,enc_ring_full,enc_disable
 TESTS += top_enc
 
-.PHONY: test-top_enc test-top_enc_disable enc-sweep
+.PHONY: test-top_enc enc-sweep
 
 test-top_enc: top-build
 	$(MAKE) --no-print-directory test-top TOP_TEST=$(TOP_ENC_TESTS)
-
-# Clearing ENC_EN, listed in KNOWN_FAIL
-test-top_enc_disable: top-build
-	$(MAKE) --no-print-directory test-top TOP_TEST=enc_disable
 
 # Random legal jobs against the model, outside CI
 ENC_SWEEP_JOBS ?= 5000

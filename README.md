@@ -135,12 +135,6 @@ No unit has been placed or routed.
 - At AL 1 to 4, ingest into a bank drops to about 0.52 beats per cycle while
   four engines load from the same bank without pause (`tb_llr`).
 - PE regrouping while fewer than eight paths live is not built.
-- `enc_disable` now asserts what the specification states for clearing
-  ENC_EN: every descriptor already read posts its status, and ENC_IDLE then
-  reads 1. The checks were added after the last top-level run and have not
-  run to completion since (the tb_top build did not finish on the shared
-  machine), so the test runs apart as a known issue (`KNOWN_FAIL`,
-  `make test-top_enc_disable`) until a run shows it passing.
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128
   (about 10.7 at E = 64), because its lane group spans at most two short
   columns of the interleaver triangle (`make test-rm`).
