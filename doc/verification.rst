@@ -1306,10 +1306,19 @@ of the coverage run's time is system time, against 4 % of the plain run's).
      - 33.6
      - 26.9
      - ``make test JOBS=2`` with ``TESTS`` set to those 19 tests
-   * - new: ``tb_top`` coverage build and the five top-level groups
+   * - new: ``tb_top`` coverage build
+     - 49.4
+     - 78.8
+     - ``make top-build`` with the settings of ``make coverage``, the wall
+       time including a wait for a free build slot
+   * - new: the five top-level groups
+     - not finished when this note was written
+     - 
+     - ``make coverage JOBS=3`` with ``TESTS`` set to the five groups
+   * - old: plain ``tb_top`` build and top-level groups
      - not measured
      - 
-     - the build was still compiling when this note was written
+     - 
 
 The first run gave 64.3 CPU minutes (10.3 of them system time) over 95.5
 minutes. All 19 tests passed, and the five top-level groups were reported as
