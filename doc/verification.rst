@@ -1312,8 +1312,8 @@ of the coverage run's time is system time, against 4 % of the plain run's).
      - ``make top-build`` with the settings of ``make coverage``, the wall
        time including a wait for a free build slot
    * - new: the five top-level groups
-     - not finished when this note was written
-     - 
+     - 9.8
+     - 6.2
      - ``make coverage JOBS=3`` with ``TESTS`` set to the five groups
    * - old: plain ``tb_top`` build and top-level groups
      - not measured
@@ -1324,7 +1324,11 @@ The first run gave 64.3 CPU minutes (10.3 of them system time) over 95.5
 minutes. All 19 tests passed, and the five top-level groups were reported as
 failed because their ``tb_top`` build had been killed. The output showed
 each test's pass or fail line, the coverage report and verdicts, and the
-count (``19 passed, 5 failed``) as the last line.
+count (``19 passed, 5 failed``) as the last line. We then built ``tb_top``
+and ran the five groups alone, and all five passed. The report over the data
+of both runs, one run of every test, gives 99.8 % of line points, 98.9 % of
+branch points and 10 of 10 cover points. The new test part of CI therefore
+comes to about 113 CPU minutes.
 
 The old arrangement could not be measured in the same session. Its run in a
 copy of the tree ended without a report, and there was no time to repeat it.
