@@ -1338,7 +1338,10 @@ the coverage part, so dropping it saves 38 % of their CPU time. The saving
 of the whole CI run is at least those 33.6 CPU minutes, so the 216 CPU
 minutes of ``.ci/run`` fall to at most 182. The plain ``tb_top`` build and
 the plain top-level runs are saved as well, but we could not measure them.
-With both cores busy, 182 CPU minutes take 91 minutes on two cores. Lint,
+With both cores busy, 182 CPU minutes take 91 minutes on two cores. Should
+the plain top level cost 62 % of its coverage counterpart (59 CPU minutes),
+as the unit-level tests do, the saving is about 70 CPU minutes, and CI needs
+about 146 CPU minutes, 73 minutes on two busy cores. Lint,
 elaboration and the proofs run one process at a time, which adds to that,
 and the top-level saving takes away from it. These are estimates from the
 figures above, not runs: we did not run ``.ci/run`` or ``make ci`` on eight
