@@ -1330,8 +1330,8 @@ of both runs, one run of every test, gives 99.8 % of line points, 98.9 % of
 branch points and 10 of 10 cover points. The new test part of CI therefore
 comes to about 113 CPU minutes.
 
-The old arrangement could not be measured in the same session. Its run in a
-copy of the tree ended without a report, and there was no time to repeat it.
+The old arrangement was not measured whole. Its run in a copy of the tree
+ended without a report, and we repeated only its plain unit-level part.
 
 On the unit-level tests the plain part cost 33.6 CPU minutes beside 54 for
 the coverage part, so dropping it saves 38 % of their CPU time. The saving
@@ -1341,9 +1341,9 @@ the plain top-level runs are saved as well, but we could not measure them.
 With both cores busy, 182 CPU minutes take 91 minutes on two cores. Should
 the plain top level cost 62 % of its coverage counterpart (59 CPU minutes),
 as the unit-level tests do, the saving is about 70 CPU minutes, and CI needs
-about 146 CPU minutes, 73 minutes on two busy cores. Lint,
-elaboration and the proofs run one process at a time, which adds to that,
-and the top-level saving takes away from it. These are estimates from the
+about 146 CPU minutes, 73 minutes on two busy cores. Lint, elaboration and
+the proofs run one process at a time, which adds to both figures. These are
+estimates from the
 figures above, not runs: we did not run ``.ci/run`` or ``make ci`` on eight
 or on two cores after the change, so neither the half-hour aim on eight
 cores nor the margin on two cores is shown.
