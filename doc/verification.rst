@@ -286,9 +286,8 @@ job left without its status, fails the test.
 Tests
 ^^^^^
 
-``make test-top_enc`` runs every test below except ``enc_disable`` and
-``enc_sweep``. ``make test-top_enc_disable`` runs ``enc_disable`` as a known
-issue, and ``make enc-sweep`` runs ``enc_sweep`` outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
+``make test-top_enc`` runs every test below except ``enc_sweep``, which
+``make enc-sweep`` runs outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
 override the vector file and the sweep length.
 
 .. list-table::
@@ -357,8 +356,7 @@ override the vector file and the sweep length.
        status with the model's frame. Ten short job lists then have ENC_EN
        cleared and set again 0 to 20 cycles apart at a random point, which
        can meet a descriptor read.
-     - not run since the ENC_IDLE and status checks were added; runs apart
-       as ``top_enc_disable`` in ``KNOWN_FAIL``
+     - passes, seeds 1 to 3 (in the coverage build, run alone)
    * - ``enc_sweep``
      - 5,000 random legal (A, E) against the model, with stalls and
        backpressure redrawn every 100 jobs.
@@ -1412,28 +1410,44 @@ of the coverage run's time is system time, against 4 % of the plain run's).
      - 33.6
      - 26.9
      - ``make test JOBS=2`` with ``TESTS`` set to those 19 tests
-   * - new: ``tb_top`` coverage build and the five top-level groups
+   * - new: ``tb_top`` coverage build
+     - 49.4
+     - 78.8
+     - ``make top-build`` with the settings of ``make coverage``, the wall
+       time including a wait for a free build slot
+   * - new: the five top-level groups
+     - 9.8
+     - 6.2
+     - ``make coverage JOBS=3`` with ``TESTS`` set to the five groups
+   * - old: plain ``tb_top`` build and top-level groups
      - not measured
      - 
-     - the build was still compiling when this note was written
+     - 
 
 The first run gave 64.3 CPU minutes (10.3 of them system time) over 95.5
 minutes. All 19 tests passed, and the five top-level groups were reported as
 failed because their ``tb_top`` build had been killed. The output showed
 each test's pass or fail line, the coverage report and verdicts, and the
-count (``19 passed, 5 failed``) as the last line.
+count (``19 passed, 5 failed``) as the last line. We then built ``tb_top``
+and ran the five groups alone, and all five passed. The report over the data
+of both runs, one run of every test, gives 99.8 % of line points, 98.9 % of
+branch points and 10 of 10 cover points. The new test part of CI therefore
+comes to about 113 CPU minutes.
 
-The old arrangement could not be measured in the same session. Its run in a
-copy of the tree ended without a report, and there was no time to repeat it.
+The old arrangement was not measured whole. Its run in a copy of the tree
+ended without a report, and we repeated only its plain unit-level part.
 
 On the unit-level tests the plain part cost 33.6 CPU minutes beside 54 for
 the coverage part, so dropping it saves 38 % of their CPU time. The saving
 of the whole CI run is at least those 33.6 CPU minutes, so the 216 CPU
 minutes of ``.ci/run`` fall to at most 182. The plain ``tb_top`` build and
 the plain top-level runs are saved as well, but we could not measure them.
-With both cores busy, 182 CPU minutes take 91 minutes on two cores. Lint,
-elaboration and the proofs run one process at a time, which adds to that,
-and the top-level saving takes away from it. These are estimates from the
+With both cores busy, 182 CPU minutes take 91 minutes on two cores. Should
+the plain top level cost 62 % of its coverage counterpart (59 CPU minutes),
+as the unit-level tests do, the saving is about 70 CPU minutes, and CI needs
+about 146 CPU minutes, 73 minutes on two busy cores. Lint, elaboration and
+the proofs run one process at a time, which adds to both figures. These are
+estimates from the
 figures above, not runs: we did not run ``.ci/run`` or ``make ci`` on eight
 or on two cores after the change, so neither the half-hour aim on eight
 cores nor the margin on two cores is shown.

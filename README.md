@@ -156,12 +156,6 @@ No unit has been placed or routed.
   the reset scrub, so the span included the wait for the bank. The test now
   waits out the scrub first and has not been run since. Every other batch of
   the run took 99 % or 100 % of cycles.
-- `enc_disable` now asserts what the specification states for clearing
-  ENC_EN: every descriptor already read posts its status, and ENC_IDLE then
-  reads 1. The checks were added after the last top-level run and have not
-  run to completion since (the tb_top build did not finish on the shared
-  machine), so the test runs apart as a known issue (`KNOWN_FAIL`,
-  `make test-top_enc_disable`) until a run shows it passing.
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128
   (about 10.7 at E = 64), because its lane group spans at most two short
   columns of the interleaver triangle (`make test-rm`).
