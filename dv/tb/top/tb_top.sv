@@ -1,4 +1,6 @@
-module tb_top;
+module tb_top #(
+    parameter int ENGINES = fth_pkg::MAX_ENGINES
+);
 
   import tb_top_pkg::*;
 
@@ -43,7 +45,9 @@ module tb_top;
   );
 
   // DESIGN UNDER TEST
-  fth_top dut (
+  fth_top #(
+      .NUM_ENGINES(ENGINES)
+  ) dut (
       .i_clk        (clk),
       .i_rst_n      (ctl.rst_n),
       .o_irq        (ctl.irq),

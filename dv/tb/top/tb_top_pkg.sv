@@ -50,11 +50,19 @@ package tb_top_pkg;
   `include "tb_top_host.svh"
   `include "tb_top_env.svh"
   `include "tb_top_tests.svh"
-  `include "tb_top_ras_door.svh"
   `include "tb_top_enc_vectors.svh"
   `include "tb_top_enc_host.svh"
   `include "tb_top_enc_tests.svh"
+  `include "tb_top_net_tests.svh"
+
+  // The recovery and performance groups reach into every engine of the
+  // design, so a build with fewer engines leaves them out.
+`ifdef TB_TOP_PORTS_ONLY
+  `include "tb_top_ports_only.svh"
+`else
+  `include "tb_top_ras_door.svh"
   `include "tb_top_ras_tests.svh"
   `include "tb_top_perf_tests.svh"
+`endif
 
 endpackage

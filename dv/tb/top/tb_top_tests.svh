@@ -2,6 +2,7 @@
 typedef class fth_top_enc_tests;
 typedef class fth_top_ras_tests;
 typedef class fth_top_perf_tests;
+typedef class fth_top_net_tests;
 
 class fth_top_tests;
   fth_top_env env;
@@ -10,6 +11,7 @@ class fth_top_tests;
   fth_top_enc_tests enc_tests;
   fth_top_ras_tests ras_tests;
   fth_top_perf_tests perf_tests;
+  fth_top_net_tests net_tests;
 
   // Loopback partners for the selfcheck test
   virtual fth_apb_if apb_loop;
@@ -31,6 +33,7 @@ class fth_top_tests;
     enc_tests = new(this);
     ras_tests = new(this);
     perf_tests = new(this);
+    net_tests = new(this);
     void'($value$plusargs("BATCHES=%d", batches));
     void'($value$plusargs("INGEST_MIN_PCT=%d", ingest_min_percent));
   endfunction
@@ -74,6 +77,7 @@ class fth_top_tests;
         enc_tests.run(name, found);
         if (!found) ras_tests.run(name, found);
         if (!found) perf_tests.run(name, found);
+        if (!found) net_tests.run(name, found);
         if (!found) check(1'b0, $sformatf("unknown test %0s", name));
       end
     endcase

@@ -1,0 +1,83 @@
+# GATE-LEVEL TESTS (outside CI)
+# Both run the one-engine fth_top netlist of make synth DESIGN=fth_top_e1 in
+# Icarus Verilog with the ASAP7 cell models and the project's macro models.
+# netlist-test replays the port trace of a tb_top run of the same RTL, which
+# checks that run against the model, and compares the netlist's outputs.
+IVERILOG ?= iverilog
+VVP ?= vvp
+NET_UNIT ?= fth_top_e1
+NET_ENGINES ?= 1
+NET_BUILD := $(BUILD)/netlist
+NETLIST ?= $(BUILD)/synth/$(NET_UNIT)/results/asap7/$(NET_UNIT)/base/1_2_yosys.v
+NET_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v))
+NET_MACROS = $(shell cat rtl/fth_mem_sim.f)
+NET_SEED ?= 1
+NET_TEST ?= net_smoke
+
+.PHONY: netlist-reset netlist-test netlist-trace netlist-rtl
+
+netlist-reset:
+	@mkdir -p $(NET_BUILD)
+	@test -f $(NETLIST) || { echo "netlist-reset: FAILED, no netlist $(NETLIST) (make synth DESIGN=$(NET_UNIT))"; exit 1; }
+	@test -n "$(NET_CELLS)" || { echo "netlist-reset: FAILED, no ASAP7 cell models in $(FLOW_HOME)"; exit 1; }
+	$(IVERILOG) -g2012 -o $(NET_BUILD)/reset.vvp -s tb_net_reset rtl/pkg/fth_pkg.sv \
+		dv/tb/netlist/tb_net_reset.sv $(NETLIST) $(NET_CELLS) $(NET_MACROS) \
+		> $(NET_BUILD)/reset_build.log 2>&1 || { echo "netlist-reset: FAILED to build"; \
+		grep -v "sorry: ifnone" $(NET_BUILD)/reset_build.log | tail -n 20; exit 1; }
+	@start=$$(date +%s); \
+	$(VVP) -n $(NET_BUILD)/reset.vvp +ENGINES=$(NET_ENGINES) > $(NET_BUILD)/reset.log 2>&1; \
+	grep "^tb_net_reset" $(NET_BUILD)/reset.log | head -n 40; \
+	echo "netlist-reset: run time $$(( $$(date +%s) - start )) s"; \
+	grep -qx "tb_net_reset: PASS" $(NET_BUILD)/reset.log || { echo "netlist-reset: FAILED"; exit 1; }; \
+	echo "netlist-reset: passed"
+
+# Port trace of the RTL at NET_ENGINES engines, from a tb_top build that
+# leaves out the test groups that reach into every engine
+netlist-trace:
+	@mkdir -p $(NET_BUILD)
+	$(VERILATOR) $(TOP_VFLAGS) -DTB_TOP_PORTS_ONLY -GENGINES=$(NET_ENGINES) +incdir+dv/tb/netlist \
+		dv/tb/top/waivers.vlt -f $(TOP_RTL_F) -f $(TOP_SIM_F) $(TOP_MODEL) $(TOP_TB) \
+		dv/tb/netlist/tb_net_record.sv --top-module tb_top --Mdir $(NET_BUILD)/trace_obj \
+		-o ../tb_top_trace > $(NET_BUILD)/trace_build.log 2>&1 || { echo "netlist-trace: FAILED to build"; \
+		tail -n 20 $(NET_BUILD)/trace_build.log; exit 1; }
+	$(NET_BUILD)/tb_top_trace +verilator+seed+$(NET_SEED) +verilator+rand+reset+2 +SEED=$(NET_SEED) \
+		+TEST=$(NET_TEST) +NET_TRACE=$(NET_BUILD)/trace.txt > $(NET_BUILD)/trace_run.log 2>&1 || \
+		{ echo "netlist-trace: tb_top FAILED"; tail -n 20 $(NET_BUILD)/trace_run.log; exit 1; }
+	@grep "^tb_top" $(NET_BUILD)/trace_run.log
+	@echo "netlist-trace: $$(grep -c . $(NET_BUILD)/trace.txt) lines in $(NET_BUILD)/trace.txt"
+
+netlist-test: netlist-trace
+	@test -f $(NETLIST) || { echo "netlist-test: FAILED, no netlist $(NETLIST) (make synth DESIGN=$(NET_UNIT))"; exit 1; }
+	@test -n "$(NET_CELLS)" || { echo "netlist-test: FAILED, no ASAP7 cell models in $(FLOW_HOME)"; exit 1; }
+	$(IVERILOG) -g2012 -o $(NET_BUILD)/replay.vvp -s tb_net_replay -I dv/tb/netlist rtl/pkg/fth_pkg.sv \
+		dv/tb/netlist/tb_net_replay.sv $(NETLIST) $(NET_CELLS) $(NET_MACROS) \
+		> $(NET_BUILD)/replay_build.log 2>&1 || { echo "netlist-test: FAILED to build"; \
+		grep -v "sorry: ifnone" $(NET_BUILD)/replay_build.log | tail -n 20; exit 1; }
+	@start=$$(date +%s); \
+	$(VVP) -n $(NET_BUILD)/replay.vvp +NET_TRACE=$(NET_BUILD)/trace.txt > $(NET_BUILD)/replay.log 2>&1; \
+	grep "^tb_net_replay" $(NET_BUILD)/replay.log | head -n 40; \
+	echo "netlist-test: run time $$(( $$(date +%s) - start )) s"; \
+	grep -qx "tb_net_replay: PASS" $(NET_BUILD)/replay.log || { echo "netlist-test: FAILED"; exit 1; }; \
+	echo "netlist-test: passed"
+
+# The two benches on the RTL at NET_ENGINES engines in Verilator, which checks
+# the benches and the trace themselves. Verilator has two states, so the
+# reset bench cannot see an X here.
+NET_RTL_FLAGS = --binary --timing -O1 -j 2 -Wno-fatal -Wno-TIMESCALEMOD -DNET_RTL=$(NET_ENGINES) \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" +incdir+dv/tb/netlist
+
+netlist-rtl: netlist-trace
+	$(VERILATOR) $(NET_RTL_FLAGS) -f $(TOP_RTL_F) -f $(TOP_SIM_F) dv/tb/netlist/tb_net_reset.sv \
+		--top-module tb_net_reset --Mdir $(NET_BUILD)/rtl_reset_obj -o ../tb_net_reset_rtl \
+		> $(NET_BUILD)/rtl_reset_build.log 2>&1 || { echo "netlist-rtl: reset bench FAILED to build"; \
+		tail -n 20 $(NET_BUILD)/rtl_reset_build.log; exit 1; }
+	$(VERILATOR) $(NET_RTL_FLAGS) -f $(TOP_RTL_F) -f $(TOP_SIM_F) dv/tb/netlist/tb_net_replay.sv \
+		--top-module tb_net_replay --Mdir $(NET_BUILD)/rtl_replay_obj -o ../tb_net_replay_rtl \
+		> $(NET_BUILD)/rtl_replay_build.log 2>&1 || { echo "netlist-rtl: replay bench FAILED to build"; \
+		tail -n 20 $(NET_BUILD)/rtl_replay_build.log; exit 1; }
+	@$(NET_BUILD)/tb_net_reset_rtl +ENGINES=$(NET_ENGINES) > $(NET_BUILD)/rtl_reset.log 2>&1; \
+	$(NET_BUILD)/tb_net_replay_rtl +NET_TRACE=$(NET_BUILD)/trace.txt > $(NET_BUILD)/rtl_replay.log 2>&1; \
+	grep -h "^tb_net" $(NET_BUILD)/rtl_reset.log $(NET_BUILD)/rtl_replay.log | head -n 40; \
+	grep -qx "tb_net_reset: PASS" $(NET_BUILD)/rtl_reset.log && grep -qx "tb_net_replay: PASS" $(NET_BUILD)/rtl_replay.log \
+		|| { echo "netlist-rtl: FAILED"; exit 1; }; \
+	echo "netlist-rtl: passed"
