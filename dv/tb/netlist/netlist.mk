@@ -33,13 +33,19 @@ netlist-reset:
 
 # Port trace of the RTL at NET_ENGINES engines, from a tb_top build that
 # leaves out the test groups that reach into every engine
-netlist-trace:
+NET_TB_SOURCES := $(wildcard dv/tb/top/*.sv dv/tb/top/*.svh dv/tb/top/*.vlt dv/model/*.sv dv/model/*.svh) \
+	dv/tb/netlist/tb_net_record.sv dv/tb/netlist/tb_net_ports.svh
+NET_RTL_SOURCES := $(filter %.sv,$(shell cat rtl/fth_top.f rtl/fth_mem_sim.f 2>/dev/null))
+
+$(NET_BUILD)/tb_top_trace: $(NET_TB_SOURCES) $(NET_RTL_SOURCES)
 	@mkdir -p $(NET_BUILD)
 	$(VERILATOR) $(TOP_VFLAGS) -DTB_TOP_PORTS_ONLY -GENGINES=$(NET_ENGINES) +incdir+dv/tb/netlist \
 		dv/tb/top/waivers.vlt -f $(TOP_RTL_F) -f $(TOP_SIM_F) $(TOP_MODEL) $(TOP_TB) \
 		dv/tb/netlist/tb_net_record.sv --top-module tb_top --Mdir $(NET_BUILD)/trace_obj \
 		-o ../tb_top_trace > $(NET_BUILD)/trace_build.log 2>&1 || { echo "netlist-trace: FAILED to build"; \
 		tail -n 20 $(NET_BUILD)/trace_build.log; exit 1; }
+
+netlist-trace: $(NET_BUILD)/tb_top_trace
 	$(NET_BUILD)/tb_top_trace +verilator+seed+$(NET_SEED) +verilator+rand+reset+2 +SEED=$(NET_SEED) \
 		+TEST=$(NET_TEST) +NET_TRACE=$(NET_BUILD)/trace.txt > $(NET_BUILD)/trace_run.log 2>&1 || \
 		{ echo "netlist-trace: tb_top FAILED"; tail -n 20 $(NET_BUILD)/trace_run.log; exit 1; }
@@ -66,15 +72,13 @@ netlist-test: netlist-trace
 NET_RTL_FLAGS = --binary --timing -O1 -j 2 -Wno-fatal -Wno-TIMESCALEMOD -DNET_RTL=$(NET_ENGINES) \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" +incdir+dv/tb/netlist
 
-netlist-rtl: netlist-trace
-	$(VERILATOR) $(NET_RTL_FLAGS) -f $(TOP_RTL_F) -f $(TOP_SIM_F) dv/tb/netlist/tb_net_reset.sv \
-		--top-module tb_net_reset --Mdir $(NET_BUILD)/rtl_reset_obj -o ../tb_net_reset_rtl \
-		> $(NET_BUILD)/rtl_reset_build.log 2>&1 || { echo "netlist-rtl: reset bench FAILED to build"; \
-		tail -n 20 $(NET_BUILD)/rtl_reset_build.log; exit 1; }
-	$(VERILATOR) $(NET_RTL_FLAGS) -f $(TOP_RTL_F) -f $(TOP_SIM_F) dv/tb/netlist/tb_net_replay.sv \
-		--top-module tb_net_replay --Mdir $(NET_BUILD)/rtl_replay_obj -o ../tb_net_replay_rtl \
-		> $(NET_BUILD)/rtl_replay_build.log 2>&1 || { echo "netlist-rtl: replay bench FAILED to build"; \
-		tail -n 20 $(NET_BUILD)/rtl_replay_build.log; exit 1; }
+$(NET_BUILD)/tb_net_%_rtl: dv/tb/netlist/tb_net_%.sv dv/tb/netlist/tb_net_ports.svh $(NET_RTL_SOURCES)
+	@mkdir -p $(NET_BUILD)
+	$(VERILATOR) $(NET_RTL_FLAGS) -f $(TOP_RTL_F) -f $(TOP_SIM_F) $< --top-module tb_net_$* \
+		--Mdir $(NET_BUILD)/rtl_$*_obj -o ../tb_net_$*_rtl > $(NET_BUILD)/rtl_$*_build.log 2>&1 || \
+		{ echo "netlist-rtl: $* bench FAILED to build"; tail -n 20 $(NET_BUILD)/rtl_$*_build.log; exit 1; }
+
+netlist-rtl: netlist-trace $(NET_BUILD)/tb_net_reset_rtl $(NET_BUILD)/tb_net_replay_rtl
 	@$(NET_BUILD)/tb_net_reset_rtl +ENGINES=$(NET_ENGINES) > $(NET_BUILD)/rtl_reset.log 2>&1; \
 	$(NET_BUILD)/tb_net_replay_rtl +NET_TRACE=$(NET_BUILD)/trace.txt > $(NET_BUILD)/rtl_replay.log 2>&1; \
 	grep -h "^tb_net" $(NET_BUILD)/rtl_reset.log $(NET_BUILD)/rtl_replay.log | head -n 40; \
