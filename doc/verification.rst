@@ -974,6 +974,54 @@ A subset of the code points (``--codes``) needs a ``--grid`` entry for each
 code it names, and a run of a subset always counts as failed, because both
 targets need all three points.
 
+Gate-level tests
+----------------
+
+The gate-level tests run the synthesized netlist of ``fth_top_e1``, which is
+fth_top at ``NUM_ENGINES = 1`` from the same RTL with the engine netlist of
+``make synth DESIGN=fth_pe`` joined in (``make synth DESIGN=fth_top_e1``).
+A four-engine netlist has about 3.3 million cells and does not fit a
+gate-level simulator on this machine. Both tests run outside CI, in Icarus
+Verilog, with the ASAP7 standard-cell models of the PDK (UDP flops included)
+and the project's macro models of ``rtl/mem/sim``. No cell model is written
+or changed by the project. The macro models start with random contents, and
+every flop starts at X.
+
+``make netlist-reset`` (``dv/tb/netlist/tb_net_reset.sv``) holds reset for 8
+cycles with every input idle and CB TREADY high, reads ID in the first cycle
+after release, polls STATUS until SCRUB_BUSY reads 0, reads ENGINE_EN and
+ENGINE_STATE, and runs 1,000 more cycles. It passes when:
+
+- o_irq, o_pready, o_pslverr, every AXI VALID and READY output, o_axi_wlast,
+  o_llr_tready, o_cb_tvalid and o_cb_tlast are 0 or 1 in every cycle from the
+  first cycle after release to the end;
+- PREADY is high and PSLVERR low in every access phase, and ID reads its value
+  in the first cycle after release;
+- SCRUB_BUSY reads 0 within 4,096 cycles;
+- ENGINE_EN reads ``2^NUM_ENGINES - 1`` and ENGINE_STATE reads 0.
+
+``make netlist-test`` runs one top-level test on the netlist by replay.
+``tb_top`` is built on the one-engine RTL with ``TB_TOP_PORTS_ONLY``, which
+leaves out the recovery and performance groups, because they reach into
+every engine. It runs ``net_smoke``: a small batch (sizes 40 and 60, AL 2 and
+4, two transmitted DCIs) and one encode job (A = 64, E = 256) under the
+default backpressure, checked by the scoreboard against the model and the
+encoder reference as in every top-level test, with at least one detection
+and one compared coded-bit frame required. ``tb_net_record.sv``, bound into
+fth_top, writes the inputs sampled at every clock edge and the outputs just
+before it. The netlist bench then applies each line's inputs after the
+previous edge and compares the outputs a quarter period before the next
+edge. The interrupt, PREADY, PSLVERR and every handshake output must equal
+the RTL's in every cycle from the second reset cycle, X counting as a
+difference. Addresses, data, strobes, TLAST and TUSER are compared while
+their VALID is high, and PRDATA in every read access phase, because the RTL
+run starts from random flop values. The test fails on a difference, a
+missing trace, an unparsed line or a trace without its end line.
+
+``make netlist-rtl`` runs the two benches on the RTL in Verilator. It checks
+the benches and shows that the trace replays on the design it was recorded
+from. Verilator has two states, so it does not check X there.
+
 Coverage
 --------
 

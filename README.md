@@ -73,7 +73,20 @@ continuous integration (`.ci/run`). Single parts:
   timing report in the OpenROAD flow. DESIGN may name several units in
   turn. The engine is synthesized with its submodules kept, and fth_top is
   run as `make synth DESIGN="fth_pe fth_top"`, because it joins the engine
-  netlist of the same build.
+  netlist of the same build. `fth_top_e1` is fth_top built with one engine
+  (`NUM_ENGINES = 1`) from the same RTL, joined with the same engine netlist,
+  for the gate-level tests.
+- `make netlist-reset` (outside CI): the `fth_top_e1` netlist in Icarus
+  Verilog with the ASAP7 cell models and the project's macro models, started
+  from X. Every VALID, READY, TLAST, WLAST, PREADY, PSLVERR and the interrupt
+  must be 0 or 1 in every cycle from the first cycle after reset release
+  through the scrub and 1,000 cycles beyond, and the scrub must end.
+- `make netlist-test` (outside CI): `tb_top` runs `net_smoke` (a search
+  batch with detections and one encode job, checked against the model) on
+  the one-engine RTL and records every port in every cycle. The `fth_top_e1`
+  netlist then replays the inputs in Icarus, and its outputs must equal the
+  RTL's in every cycle. `make netlist-rtl` runs both benches on the RTL in
+  Verilator, which checks the benches and the trace.
 - `make vectors` (outside CI): regenerates the constant tables and the vector
   files in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0.
 - `make accuracy PYTHON=build/venv/bin/python` (outside CI, after
@@ -120,6 +133,19 @@ clause.
 The synthesis figures of every unit are in `doc/design.rst` ("Synthesis").
 No unit has been placed or routed.
 
+## Gate-level tests
+
+The gate-level tests use the netlist of `fth_top_e1`: fth_top with one
+engine (`NUM_ENGINES = 1`), synthesized from the same RTL as the shipped
+four-engine build and joined with the same fth_pe netlist. Their last
+results:
+
+| target | check | last result |
+|---|---|---|
+| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | not run on a netlist: FAILED, no `fth_top_e1` netlist in the build folder |
+| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | not run on a netlist: FAILED, no `fth_top_e1` netlist; the RTL run it replays passed (3 hypotheses, 2 detections, 1 encode frame against the model, 3,907 cycles) |
+| `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed: scrub done 2,053 cycles after release, 3,905 of 3,907 trace cycles compared with no difference |
+
 ## Known issues
 
 - Every unit and the whole design (fth_top with four engines) meet 384 MHz
@@ -128,11 +154,19 @@ No unit has been placed or routed.
   fth_path (`make synth DESIGN="fth_pe fth_top"`). No unit has been placed
   or routed, so wire delay may take that margin. The timing step of fth_top
   needs about 12 GB of memory.
-- The engine count is a package constant, and fth_llr, fth_srch and fth_csr
-  do not build with fewer than four engines, so there is no reduced fth_top.
 - At AL 1 to 4, ingest into a bank drops to about 0.52 beats per cycle while
   four engines load from the same bank without pause (`tb_llr`).
 - PE regrouping while fewer than eight paths live is not built.
+- The gate-level tests (`make netlist-reset`, `make netlist-test`) have not
+  run on a netlist. The `fth_top_e1` netlist needs an fth_pe netlist of the
+  same sources, and none was made in this build folder. Scaled linearly
+  from the same Icarus flow on the fth_csr netlist (25,193 cells, 1,000
+  cycles in 6 s of CPU, 262 MB to compile, 93 MB to run), the one-engine
+  netlist (about 1.2 million cells) needs about 11 GB to compile and 4 GB
+  to run, and runs at about 3.5 cycles per second of CPU. The reset test
+  (about 3,100 cycles) then takes about 15 minutes of CPU and the replay
+  (3,907 cycles) about 19 minutes, after a compile of about 11 minutes.
+  These are estimates, not measurements.
 - The engine cycle model (`make cycles`) counts 910 cycles for the worst
   code, above the 900-cycle target, since the leaf statistics gained two
   pipeline registers for timing. It charges them to every leaf with splits,
