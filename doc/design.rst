@@ -3107,8 +3107,9 @@ older than the engine sources, so fth_top is run together with the engine as
 passed to slang by the flow's ``VERILOG_TOP_PARAMS``). Its netlist keeps the
 module name fth_top and joins the same fth_pe netlist, so it is run as
 ``make synth DESIGN="fth_pe fth_top_e1"`` or after an fth_pe run of the same
-sources. It is the netlist of the gate-level tests, because a four-engine
-netlist is too large for a gate-level simulator on this machine.
+sources. It is the netlist of the gate-level tests, because the Icarus
+compile of a four-engine netlist (3.3 million cells) would need about 30 GB
+by our estimate from smaller netlists.
 
 Pre-placement figures
 ~~~~~~~~~~~~~~~~~~~~~

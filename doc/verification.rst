@@ -980,8 +980,8 @@ Gate-level tests
 The gate-level tests run the synthesized netlist of ``fth_top_e1``, which is
 fth_top at ``NUM_ENGINES = 1`` from the same RTL with the engine netlist of
 ``make synth DESIGN=fth_pe`` joined in (``make synth DESIGN=fth_top_e1``).
-A four-engine netlist has about 3.3 million cells and does not fit a
-gate-level simulator on this machine. Both tests run outside CI, in Icarus
+A four-engine netlist has about 3.3 million cells, too many for a
+gate-level simulation here. Both tests run outside CI, in Icarus
 Verilog, with the ASAP7 standard-cell models of the PDK (UDP flops included)
 and the project's macro models of ``rtl/mem/sim``. No cell model is written
 or changed by the project. The macro models start with random contents, and
