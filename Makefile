@@ -213,3 +213,10 @@ mutants-ci:
 .PHONY: synth
 synth:
 	bash syn/synth.sh $(BUILD)/synth $(DESIGN)
+
+# LAYOUT
+# DESIGN names runs of syn/config.mk, taken in turn from synthesis to the
+# routed design and checked at both corners by syn/check_layout.py.
+.PHONY: pnr
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr $(DESIGN)

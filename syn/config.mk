@@ -69,3 +69,11 @@ export CORNER = WC
 export CORNERS = $(or $($(DESIGN)_CORNERS),WC BC)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# Units run on a square core sized from their cell and macro area, so
+# utilization and placement density may be set per unit.
+export CORE_UTILIZATION = $(or $($(DESIGN)_UTILIZATION),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = $(or $($(DESIGN)_DENSITY_ADDON),0.20)
