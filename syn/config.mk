@@ -31,11 +31,51 @@ fth_top_MACROS := fakeram7_2048x39 fakeregfile_32x46 fakeram7_64x256
 fth_pe_HIERARCHICAL := 1
 fth_top_PARTS := fth_pe
 
+# REDUCED RUNS
+# A unit past 40,000 cells is laid out at the proof size of fth_pkg (list
+# size 4, N = 16) or by its submodules, each a run of its own. A run names
+# its top module when that differs from the run name.
+fth_pe_proof_LIST := rtl/fth_engine.f
+fth_pe_proof_TOP := fth_pe
+fth_pe_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_pe_proof_MACROS := fakeram7_64x256
+fth_crc_proof_LIST := rtl/fth_path_crc.f
+fth_crc_proof_TOP := fth_crc
+fth_crc_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_pe_leaf_LIST := rtl/fth_engine.f
+fth_pe_psum_LIST := rtl/fth_engine.f
+fth_pe_wide_mem_LIST := rtl/fth_engine.f
+fth_pe_wide_mem_MACROS := fakeram7_64x256
+fth_crc_buf_LIST := rtl/fth_path_crc.f
+fth_frz_mask_LIST := rtl/fth_frz.f
+fth_frz_crc_LIST := rtl/fth_frz.f
+fth_frz_walk_LIST := rtl/fth_frz.f
+fth_frz_store_LIST := rtl/fth_frz.f
+fth_frz_store_MACROS := fakeram7_2048x39
+fth_srch_accept_LIST := rtl/fth_srch.f
+fth_srch_slot_LIST := rtl/fth_srch.f
+fth_srch_rank_LIST := rtl/fth_srch.f
+fth_srch_disp_LIST := rtl/fth_srch.f
+fth_srch_rec_LIST := rtl/fth_srch.f
+fth_srch_sum_LIST := rtl/fth_srch.f
+fth_enc_crc_LIST := rtl/fth_enc.f
+fth_enc_ins_LIST := rtl/fth_enc.f
+fth_enc_xform_LIST := rtl/fth_enc.f
+fth_rm_prep_LIST := rtl/fth_rm.f
+fth_rm_cw_store_LIST := rtl/fth_rm.f
+fth_rm_walk_LIST := rtl/fth_rm.f
+fth_rm_select_LIST := rtl/fth_rm.f
+fth_rm_pack_LIST := rtl/fth_rm.f
+fth_rm_fbuf_LIST := rtl/fth_rm.f
+fth_rm_fbuf_MACROS := fakeram7_64x256
+fth_rm_drain_LIST := rtl/fth_rm.f
+
 ifeq ($(strip $($(DESIGN)_LIST)),)
   $(error DESIGN must name a unit of syn/config.mk, got '$(DESIGN)')
 endif
 
-export DESIGN_NAME = $(DESIGN)
+export DESIGN_NAME = $(or $($(DESIGN)_TOP),$(DESIGN))
+export VERILOG_DEFINES = $($(DESIGN)_DEFINES)
 export DESIGN_NICKNAME = $(DESIGN)
 
 # File lists nest with -f and name files from the repository root, so they

@@ -21,7 +21,7 @@ for unit in "${units[@]}"; do
   rm -rf "$work"
   mkdir -p "$work"
   flow=(env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TERM=xterm make -f "$flow_home/Makefile"
-    DESIGN_CONFIG="$syn_dir/config.mk" DESIGN="$unit" WORK_HOME="$work" NUM_CORES=4)
+    DESIGN_CONFIG="$syn_dir/config.mk" DESIGN="$unit" WORK_HOME="$work" NUM_CORES="${LAYOUT_CORES:-4}")
   limit=$(config_value "$unit" "${unit}_LAYOUT_LIMIT")
   limit=${limit:-120m}
 
