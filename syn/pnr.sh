@@ -18,7 +18,9 @@ config_value() {
 fail=0
 for unit in "${units[@]}"; do
   work=$build/$unit
-  rm -rf "$work"
+  # LAYOUT_RESUME=1 keeps the steps a stopped run has finished, for example
+  # after the kernel ended a step for lack of memory.
+  [ "${LAYOUT_RESUME:-0}" = 1 ] || rm -rf "$work"
   mkdir -p "$work"
   flow=(env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TERM=xterm make -f "$flow_home/Makefile"
     DESIGN_CONFIG="$syn_dir/config.mk" DESIGN="$unit" WORK_HOME="$work" NUM_CORES="${LAYOUT_CORES:-4}")
@@ -29,8 +31,7 @@ for unit in "${units[@]}"; do
   started=$SECONDS
   status=0
   timeout "$limit" "${flow[@]}" "$work/logs/asap7/$unit/base/6_report.log" \
-    > "$work/flow.log" 2>&1 || status=$?
-  echo $(( SECONDS - started )) > "$work/run_seconds"
+    >> "$work/flow.log" 2>&1 || status=$?
   if [ $status -eq 124 ]; then
     echo "pnr: $unit: stopped at its time limit of $limit (log $work/flow.log)"
     fail=1
