@@ -110,6 +110,12 @@ export CORNERS = $(or $($(DESIGN)_CORNERS),WC BC)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# TIME LIMITS
+# A layout run stops at its limit, which allows for a machine shared with
+# other jobs.
+fth_ras_LAYOUT_LIMIT := 90m
+export LAYOUT_LIMIT = $(or $($(DESIGN)_LAYOUT_LIMIT),240m)
+
 # FLOORPLAN AND PLACEMENT
 # Units run on a square core sized from their cell and macro area, so
 # utilization and placement density may be set per unit.

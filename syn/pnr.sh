@@ -24,8 +24,7 @@ for unit in "${units[@]}"; do
   mkdir -p "$work"
   flow=(env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TERM=xterm make -f "$flow_home/Makefile"
     DESIGN_CONFIG="$syn_dir/config.mk" DESIGN="$unit" WORK_HOME="$work" NUM_CORES="${LAYOUT_CORES:-4}")
-  limit=$(config_value "$unit" "${unit}_LAYOUT_LIMIT")
-  limit=${limit:-120m}
+  limit=$(config_value "$unit" LAYOUT_LIMIT)
 
   # SYNTHESIS TO FINAL REPORT
   started=$SECONDS
