@@ -3286,3 +3286,162 @@ The stage 0 to 6 LLR flops with their read multiplexers and the partial sums
 of both frames make up half of the engine. The flop arrays were chosen to
 keep the F and G reads at 1,024 bits per cycle, so their size follows from
 the memory layout above and not from the mapping.
+
+Layout
+------
+
+We place and route each unit on its own with the stock OpenROAD flow for
+ASAP7, from the ``syn/config.mk`` and ``syn/constraint.sdc`` of synthesis.
+``make pnr DESIGN=<runs>`` takes the named runs of the config in turn, each
+in ``build/pnr/<run>``, from synthesis to the flow's final report. It then
+loads the routed design again with both corners (``syn/layout_report.tcl``)
+and checks the result with ``syn/check_layout.py``. The target is kept out
+of CI. A run stops at its time limit (``<run>_LAYOUT_LIMIT``, 240 minutes
+unless set), and a flow error, a time-out or a failed check fails the
+target. ``LAYOUT_RESUME=1`` keeps the steps that a stopped run finished, and
+``LAYOUT_CORES`` sets its threads (4 unless set).
+
+=================  =========================================================
+setting            value
+=================  =========================================================
+core               square, sized for 40 % utilization
+                   (``<run>_UTILIZATION``), 2 um margin
+placement density  the flow's lower bound plus 0.20
+routing layers     M2 to M7, the platform default
+corners            WC (SS Liberty) and BC (FF Liberty), read by every step
+                   and by every timing repair
+extraction         OpenRCX with the platform rules, the one SPEF annotated
+                   to both corners
+=================  =========================================================
+
+Corners
+~~~~~~~
+
+The flow reads the Liberty files of both corners in every step, so the
+repairs after placement, clock tree synthesis and global routing fix setup
+and hold over WC and BC together. Its final report (``6_finish.rpt``) gives
+a single worst slack over both corners. ``syn/layout_report.tcl`` therefore
+loads ``6_final.odb``, annotates the flow's ``6_final.spef`` to each corner,
+propagates the clock, and prints the worst setup and hold slack of each
+corner together with the cells, the area and the unrouted nets. The five
+worst paths of each check and corner are written next to the flow's reports
+(``layout_setup_WC.rpt``, ``layout_hold_BC.rpt`` and so on). ASAP7 has one
+RC rule set, so the two corners differ in their cells and not in their
+wires.
+
+A run passes ``syn/check_layout.py`` when:
+
+- every figure of the corner report is present and every line parses;
+- every signal net with two or more pins has a wire;
+- the router's last DRC count (``detailedroute__route__drc_errors`` in
+  ``5_2_route.json``) is 0 and ``5_route_drc.rpt`` lists no violation;
+- no worst setup or hold slack at WC or BC is negative;
+- every step of the flow logged its run time.
+
+The checker also reads a run folder on its own, for example
+``python3 syn/check_layout.py build/pnr/fth_path fth_path``.
+
+Reset and exceptions
+~~~~~~~~~~~~~~~~~~~~
+
+The SDC has no timing exception. ``i_rst_n`` has the input delays of every
+data input, and the layout times it through the buffer tree that placement
+builds, at both corners. Only the pre-placement report of ``syn/synth.sh``
+sets it false. A path that fails after placement is fixed in the RTL, and
+the clock is never relaxed for it.
+
+Runs
+~~~~
+
+fth_top holds 3.3 million cells, far more than one run can hold in memory
+and time, so the block is laid out unit by unit. A unit of up to about
+40,000 cells is a run of its own. A larger unit is laid
+out at the proof size of ``fth_pkg`` (list size 4, N = 16) where it has one,
+and by its submodules, each a run with the SDC of a whole unit. fth_dma, at
+40,685 cells, is taken whole. The engine's worst paths are taken at list
+size 8 in runs of their own modules: the metric update and split loop in
+``fth_path``, the leaf statistics and eight-key sort in ``fth_pe_leaf``, the
+partial sums of one frame in ``fth_pe_psum``, and the stage 7 and 8 macros
+with their SECDED decoders in ``fth_pe_wide_mem``.
+
+================  ===========================  ==============================
+run               stands for                   leaves out
+================  ===========================  ==============================
+fth_ras           fth_ras                      nothing
+fth_csr           fth_csr                      nothing
+fth_llr           fth_llr, 14 macros           nothing
+fth_dma           fth_dma                      nothing
+fth_path          fth_path, list size 8        nothing of fth_path
+fth_pe_leaf       fth_pe_leaf, list size 8     the rest of the engine
+fth_pe_psum       one frame's partial sums,    the other frame, the rest of
+                  list size 8                  the engine
+fth_pe_wide_mem   stage 7 and 8 banks and      the rest of the engine
+                  SECDED, list size 8
+fth_pe_proof      fth_pe at list size 4,       list size 8, codes past
+                  N = 16                       N = 16, the stage 7 and 8
+                                               macros
+fth_crc_proof     fth_crc at list size 4       list size 8, CRC24
+fth_crc_buf       the syndrome buffer of       the rest of fth_crc at list
+                  fth_crc, list size 8         size 8
+fth_frz_mask,     the four submodules of       the requests, arbitration,
+fth_frz_crc,      fth_frz                      slot key table and reference
+fth_frz_walk,                                  counts of fth_frz itself
+fth_frz_store
+fth_srch_accept,  the submodules of fth_srch,  the second batch slot (a copy
+fth_srch_slot,    one batch slot               of the first) and the logic of
+fth_srch_rank,                                 fth_srch itself
+fth_srch_disp,
+fth_srch_rec,
+fth_srch_sum
+fth_enc_crc,      the submodules of fth_enc    the two RAMs and the logic of
+fth_enc_ins,                                   fth_enc itself
+fth_enc_xform
+fth_rm_prep,      the submodules of fth_rm     the job FIFOs and the logic of
+fth_rm_cw_store,                               fth_rm itself
+fth_rm_walk,
+fth_rm_select,
+fth_rm_pack,
+fth_rm_fbuf,
+fth_rm_drain
+================  ===========================  ==============================
+
+The engine's stage 0 to 6 LLR flops (``fth_pe_llr_mem``, about 90,000 cells
+a frame), the own logic of ``fth_pe_core`` and the sequencing modules of a
+frame are laid out only at the proof size. The submodule runs other than
+those of the engine have not been synthesized on their own, so their cell
+counts are not known yet, and a submodule past 40,000 cells would have to
+be split again.
+
+Port budget
+~~~~~~~~~~~
+
+Every run meets setup with 0.25 of the period (651 ps) before each input
+and after each output, so each part of a path that crosses a run's ports may
+take up to 0.75 of the period. A path split between two runs is covered by
+them when one of its two parts takes no more than 0.25 of the period, which
+holds when a run registers the port directly (clock to output and setup of
+an ASAP7 flop are well under 0.1 ns at WC). A split path with logic on both
+sides of the boundary is covered by neither run and is timed only before
+placement, in the fth_pe and fth_top runs of ``make synth``. For the engine
+these paths are:
+
+- the engine's worst path, from a stage 7 read and its SECDED decoder in
+  ``fth_pe_wide_mem``, through the fail of ``fth_pe_seq`` in a frame, to the
+  metric update of ``fth_path`` (through ``i_init_valid``), 0.109 ns at WC
+  before placement;
+- the leaf statistics from the registers of ``fth_pe_leaf`` through the
+  frame select of ``fth_pe`` into ``i_node_*`` of ``fth_path``;
+- the partial-sum reads of ``fth_pe_psum`` into the PE array of
+  ``fth_pe_core`` (group C of "Failing paths").
+
+The first would be split cleanly by registering the uncorrectable error of
+the wide memory, as the flop parity error already is (group A of "Failing
+paths"). Hold across a boundary is covered when the driving part takes at
+least 0.05 of the period (130 ps) from the clock edge, the minimum input
+delay that the receiving run assumes. A run does not check this at its
+outputs, because its minimum output delay asks less.
+
+Results
+~~~~~~~
+
+RESULTS

@@ -74,6 +74,10 @@ continuous integration (`.ci/run`). Single parts:
   turn. The engine is synthesized with its submodules kept, and fth_top is
   run as `make synth DESIGN="fth_pe fth_top"`, because it joins the engine
   netlist of the same build.
+- `make pnr DESIGN=<run>` (outside CI): placement and routing of a run of
+  `syn/config.mk` in the OpenROAD flow, checked for routing, router DRC and
+  setup and hold at both corners by `syn/check_layout.py`. DESIGN may name
+  several runs in turn.
 - `make vectors` (outside CI): regenerates the constant tables and the vector
   files in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0.
 - `make accuracy PYTHON=build/venv/bin/python` (outside CI, after
