@@ -27,9 +27,9 @@ for unit in "${units[@]}"; do
   limit=$(config_value "$unit" LAYOUT_LIMIT)
 
   # SYNTHESIS TO FINAL REPORT
-  started=$SECONDS
   status=0
   timeout "$limit" "${flow[@]}" "$work/logs/asap7/$unit/base/6_report.log" \
+    "$work/results/asap7/$unit/base/6_final.sdc" \
     >> "$work/flow.log" 2>&1 || status=$?
   if [ $status -eq 124 ]; then
     echo "pnr: $unit: stopped at its time limit of $limit (log $work/flow.log)"
