@@ -3320,14 +3320,14 @@ Corners
 The flow reads the Liberty files of both corners in every step, so the
 repairs after placement, clock tree synthesis and global routing fix setup
 and hold over WC and BC together. Its final report (``6_finish.rpt``) gives
-a single worst slack over both corners. ``syn/layout_report.tcl`` therefore
-loads ``6_final.odb``, annotates the flow's ``6_final.spef`` to each corner,
-propagates the clock, and prints the worst setup and hold slack of each
-corner together with the cells, the area and the unrouted nets. The five
-worst paths of each check and corner are written next to the flow's reports
-(``layout_setup_WC.rpt``, ``layout_hold_BC.rpt`` and so on). ASAP7 has one
-RC rule set, so the two corners differ in their cells and not in their
-wires.
+the worst slack and worst paths over both corners together, not per corner.
+``syn/layout_report.tcl`` therefore loads ``6_final.odb``, annotates the
+flow's ``6_final.spef`` to each corner, propagates the clock, and prints the
+worst setup and hold slack of each corner together with the cells, the area
+and the unrouted nets. The five worst paths of each check and corner are
+written next to the flow's reports (``layout_setup_WC.rpt``,
+``layout_hold_BC.rpt`` and so on). ASAP7 has one RC rule set, so the two
+corners differ in their cells and not in their wires.
 
 A run passes ``syn/check_layout.py`` when:
 
@@ -3444,4 +3444,33 @@ outputs, because its minimum output delay asks less.
 Results
 ~~~~~~~
 
-RESULTS
+Each row is from ``make pnr DESIGN=<run>`` on the RTL of the synthesis
+figures above. The machine ran other jobs at the
+same time, with a load average of 20 to 40 on eight cores, so the run times
+are several times those of an idle machine. The run time is the sum of the
+flow's steps. The area is the LEF area of the cells and macros, and the
+utilization is that area over the core.
+
+========  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
+run       cells   area       util.   macros  WC setup   WC hold    BC setup   BC hold    DRC  run time
+                  (um2)
+========  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
+fth_ras   5,533   708.0      40.7 %  0       +1.121 ns  +0.030 ns  +1.562 ns  +0.054 ns  0    1 h 20 min
+========  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
+
+- fth_ras: the worst setup path at both corners runs from ``i_wdog_scale``
+  to the watchdog limit registers, and the worst WC hold path from
+  ``i_rst_n`` to ``engine_en_r``, the reset timed as data. The kernel ended
+  the detailed routing step after 25 minutes for lack of memory, and the run
+  was resumed from the global route with ``LAYOUT_RESUME=1`` and two
+  threads instead of four. The routing step then took 71 minutes and the
+  rest of the flow 9 minutes.
+
+These runs have not finished and have no figures yet:
+
+- ``fth_path``, ``fth_csr`` and ``fth_dma``, in turn with the first;
+- ``fth_llr``, ``fth_pe_wide_mem``, ``fth_pe_proof`` and ``fth_pe_leaf``,
+  queued behind ``fth_path``.
+
+The runs of ``fth_pe_psum`` and of the submodules of fth_frz, fth_srch,
+fth_crc, fth_enc and fth_rm have not been started.

@@ -64,7 +64,7 @@ if text is not None:
         drc = json.loads(text)["detailedroute__route__drc_errors"]
     except (ValueError, KeyError):
         problems.append("route metrics have no DRC count")
-# The router writes its violation file only while violations are left.
+# The router leaves its violation file empty when none are left.
 drc_file = reports / "5_route_drc.rpt"
 if drc_file.is_file() and "violation type" in drc_file.read_text(errors="replace"):
     problems.append(f"router violations listed in {drc_file}")
@@ -78,7 +78,7 @@ if not any(log.name == "6_report.log" for log in step_logs):
 for log in step_logs:
     if log.name.endswith(".tmp.log"):
         continue
-    match = re.search(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+)\.\d+\[h:\]min:sec\..*"
+    match = re.search(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+)(?:\.\d+)?\[h:\]min:sec\..*"
                       r"Peak memory: (\d+)KB", log.read_text(errors="replace"), re.M)
     if not match:
         problems.append(f"no elapsed time in {log}")

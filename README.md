@@ -122,16 +122,33 @@ clause.
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 0 of 200,000 (none passed the CRC); 2 of 1,000,000 in a longer run | `make accuracy` |
 
 The synthesis figures of every unit are in `doc/design.rst` ("Synthesis").
-No unit has been placed or routed.
+fth_ras is placed and routed, with every net routed, no router DRC
+violation and positive setup and hold slack at WC and BC (`make pnr
+DESIGN=fth_ras`). No other unit has a finished layout yet. Units of up to
+about 40,000 cells are runs of their own, and larger units are laid out at
+the proof size of `fth_pkg` or by their submodules. `doc/design.rst`
+("Layout") says which run stands for which unit, what each leaves out and
+which runs have not finished.
 
 ## Known issues
 
 - Every unit and the whole design (fth_top with four engines) meet 384 MHz
   at the slow corner before placement, the engine and fth_top by only
   0.109 ns, on a stage 7 macro read through SECDED into the metric update of
-  fth_path (`make synth DESIGN="fth_pe fth_top"`). No unit has been placed
-  or routed, so wire delay may take that margin. The timing step of fth_top
-  needs about 12 GB of memory.
+  fth_path (`make synth DESIGN="fth_pe fth_top"`). That path crosses three
+  engine modules with logic in each, so no layout run holds it whole, and
+  wire delay may take the margin. The timing step of fth_top needs about
+  12 GB of memory.
+- Only fth_ras has a finished layout (`make pnr DESIGN=fth_ras`). The
+  layouts of fth_path, fth_csr, fth_dma, fth_llr, fth_pe_wide_mem,
+  fth_pe_proof and fth_pe_leaf had not finished when these notes were
+  written. The runs of fth_pe_psum and of the submodules of fth_frz,
+  fth_srch, fth_crc, fth_enc and fth_rm have not been started, and those
+  submodules have not been synthesized on their own, so their sizes are not
+  known.
+- A path split between two layout runs with logic on both sides of the
+  boundary is timed only before placement, because each run gives 0.75 of
+  the period to its own part (`doc/design.rst`, "Layout").
 - The engine count is a package constant, and fth_llr, fth_srch and fth_csr
   do not build with fewer than four engines, so there is no reduced fth_top.
 - At AL 1 to 4, ingest into a bank drops to about 0.52 beats per cycle while
