@@ -3355,9 +3355,9 @@ Runs
 
 fth_top holds 3.3 million cells, far more than one run can hold in memory
 and time, so the block is laid out unit by unit. A unit of up to about
-40,000 cells is a run of its own. A larger unit is laid
-out at the proof size of ``fth_pkg`` (list size 4, N = 16) where it has one,
-and by its submodules, each a run with the SDC of a whole unit. fth_dma, at
+40,000 cells is a run of its own. A larger unit is laid out at the proof
+size of ``fth_pkg`` (list size 4, N = 16) where it has one, and by its
+submodules, each a run with the SDC of a whole unit. fth_dma, at
 40,685 cells, is taken whole. The engine's worst paths are taken at list
 size 8 in runs of their own modules: the metric update and split loop in
 ``fth_path``, the leaf statistics and eight-key sort in ``fth_pe_leaf``, the
@@ -3381,8 +3381,9 @@ fth_pe_proof      fth_pe at list size 4,       list size 8, codes past
                   N = 16                       N = 16, the stage 7 and 8
                                                macros
 fth_crc_proof     fth_crc at list size 4       list size 8, CRC24
-fth_crc_buf       the syndrome buffer of       the rest of fth_crc at list
-                  fth_crc, list size 8         size 8
+fth_crc_buf       the CRC entry buffer of one  the other frame's buffer and
+                  frame, list size 8           the rest of fth_crc at list
+                                               size 8
 fth_frz_mask,     the four submodules of       the requests, arbitration,
 fth_frz_crc,      fth_frz                      slot key table and reference
 fth_frz_walk,                                  counts of fth_frz itself
@@ -3407,7 +3408,7 @@ fth_rm_drain
 
 The engine's stage 0 to 6 LLR flops (``fth_pe_llr_mem``, about 90,000 cells
 a frame), the own logic of ``fth_pe_core`` and the sequencing modules of a
-frame are laid out only at the proof size. The submodule runs other than
+frame have no run at list size 8, only the proof-size run. The submodule runs other than
 those of the engine have not been synthesized on their own, so their cell
 counts are not known yet, and a submodule past 40,000 cells would have to
 be split again.
@@ -3419,8 +3420,7 @@ Every run meets setup with 0.25 of the period (651 ps) before each input
 and after each output, so each part of a path that crosses a run's ports may
 take up to 0.75 of the period. A path split between two runs is covered by
 them when one of its two parts takes no more than 0.25 of the period, which
-holds when a run registers the port directly (clock to output and setup of
-an ASAP7 flop are well under 0.1 ns at WC). A split path with logic on both
+holds when a run registers the port directly. A split path with logic on both
 sides of the boundary is covered by neither run and is timed only before
 placement, in the fth_pe and fth_top runs of ``make synth``. For the engine
 these paths are:
