@@ -3408,10 +3408,27 @@ fth_rm_drain
 
 The engine's stage 0 to 6 LLR flops (``fth_pe_llr_mem``, about 90,000 cells
 a frame), the own logic of ``fth_pe_core`` and the sequencing modules of a
-frame have no run at list size 8, only the proof-size run. The submodule runs other than
-those of the engine have not been synthesized on their own, so their cell
-counts are not known yet, and a submodule past 40,000 cells would have to
-be split again.
+frame have no run at list size 8, only the proof-size run.
+
+Two engine runs were synthesized on their own (``make synth
+DESIGN="fth_pe_wide_mem fth_pe_leaf"``, before placement, with the port
+budget below).
+
+===============  ======  ======  ===========  =========  ===================================
+run              cells   macros  area (um2)   WC slack   worst path (cells of logic)
+===============  ======  ======  ===========  =========  ===================================
+fth_pe_wide_mem  17,449  16      27,083       +1.038 ns  a stage 7 macro read to
+                                 (2,185 in               ``o_err_uncorr`` (14)
+                                 cells)
+fth_pe_leaf      56,809  0       7,080        +0.353 ns  ``s1_frame_r`` to ``o_busy[0]``
+                                                         (31)
+===============  ======  ======  ===========  =========  ===================================
+
+fth_pe_leaf is past 40,000 cells and has no submodule to split it by (its
+one submodule is a FIFO), so its run needs the machine to itself and is not
+queued. The other submodule runs have not been synthesized on their own, so
+their cell counts are not known yet, and a submodule past 40,000 cells would
+have to be split again.
 
 Port budget
 ~~~~~~~~~~~
@@ -3468,9 +3485,15 @@ fth_ras   5,533   708.0      40.7 %  0       +1.121 ns  +0.030 ns  +1.562 ns  +0
 
 These runs have not finished and have no figures yet:
 
-- ``fth_path``, ``fth_csr`` and ``fth_dma``, in turn with the first;
-- ``fth_llr``, ``fth_pe_wide_mem``, ``fth_pe_proof`` and ``fth_pe_leaf``,
-  queued behind ``fth_path``.
+- ``fth_path``, in detailed routing, with no setup or hold violation after
+  the repairs of global routing (1,207 hold buffers were added after clock
+  tree synthesis);
+- ``fth_csr`` and ``fth_dma``, in turn, with the detailed routing of
+  fth_csr held until that of fth_path ends, to keep the two routers within
+  the memory of the machine;
+- ``fth_llr``, ``fth_pe_wide_mem`` and ``fth_pe_proof``, queued behind
+  ``fth_path``.
 
-The runs of ``fth_pe_psum`` and of the submodules of fth_frz, fth_srch,
-fth_crc, fth_enc and fth_rm have not been started.
+The runs of ``fth_pe_leaf``, ``fth_pe_psum``, ``fth_crc_proof``,
+``fth_crc_buf`` and of the submodules of fth_frz, fth_srch, fth_enc and
+fth_rm have not been started.
