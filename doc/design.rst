@@ -3410,9 +3410,9 @@ The engine's stage 0 to 6 LLR flops (``fth_pe_llr_mem``, about 90,000 cells
 a frame), the own logic of ``fth_pe_core`` and the sequencing modules of a
 frame have no run at list size 8, only the proof-size run.
 
-Two engine runs were synthesized on their own (``make synth
-DESIGN="fth_pe_wide_mem fth_pe_leaf"``, before placement, with the port
-budget below).
+Four of the reduced runs were synthesized on their own (``make synth
+DESIGN="fth_pe_wide_mem fth_pe_leaf fth_pe_proof fth_crc_buf"``, before
+placement, with the port budget below).
 
 ===============  ======  ======  ===========  =========  ===================================
 run              cells   macros  area (um2)   WC slack   worst path (cells of logic)
@@ -3422,13 +3422,20 @@ fth_pe_wide_mem  17,449  16      27,083       +1.038 ns  a stage 7 macro read to
                                  cells)
 fth_pe_leaf      56,809  0       7,080        +0.353 ns  ``s1_frame_r`` to ``o_busy[0]``
                                                          (31)
+fth_pe_proof     95,053  4       18,010       +0.625 ns  ``i_flush_slot`` to a path metric
+                                 (11,786 in              of ``u_path`` (29)
+                                 cells)
+fth_crc_buf      18,449  0       2,159        +1.216 ns  ``i_push_valid[0]`` to ``entry_r``
+                                                         (14)
 ===============  ======  ======  ===========  =========  ===================================
 
 fth_pe_leaf is past 40,000 cells and has no submodule to split it by (its
-one submodule is a FIFO), so its run needs the machine to itself and is not
-queued. The other submodule runs have not been synthesized on their own, so
-their cell counts are not known yet, and a submodule past 40,000 cells would
-have to be split again.
+one submodule is a FIFO). The proof-size engine is past it too, because the
+stage 0 to 6 flops and the partial sums keep their full read width at
+N = 16. Neither run is queued, so the leaf sort at list size 8 and the
+engine modules outside the runs above have no layout. The other submodule
+runs have not been synthesized on their own, so their cell counts are not
+known yet, and a submodule past 40,000 cells would have to be split again.
 
 Port budget
 ~~~~~~~~~~~
@@ -3491,9 +3498,8 @@ These runs have not finished and have no figures yet:
 - ``fth_csr`` and ``fth_dma``, in turn, with the detailed routing of
   fth_csr held until that of fth_path ends, to keep the two routers within
   the memory of the machine;
-- ``fth_llr``, ``fth_pe_wide_mem`` and ``fth_pe_proof``, queued behind
-  ``fth_path``.
+- ``fth_llr`` and ``fth_pe_wide_mem``, queued behind ``fth_path``.
 
-The runs of ``fth_pe_leaf``, ``fth_pe_psum``, ``fth_crc_proof``,
-``fth_crc_buf`` and of the submodules of fth_frz, fth_srch, fth_enc and
-fth_rm have not been started.
+The runs of ``fth_pe_leaf``, ``fth_pe_proof``, ``fth_pe_psum``,
+``fth_crc_proof``, ``fth_crc_buf`` and of the submodules of fth_frz,
+fth_srch, fth_enc and fth_rm have not been started.

@@ -140,16 +140,16 @@ which runs have not finished.
   wire delay may take the margin. The timing step of fth_top needs about
   12 GB of memory.
 - Only fth_ras has a finished layout (`make pnr DESIGN=fth_ras`). The
-  layouts of fth_path, fth_csr, fth_dma, fth_llr, fth_pe_wide_mem and
-  fth_pe_proof had not finished when these notes were written. The runs of
-  fth_pe_psum, fth_crc_proof, fth_crc_buf and of the submodules of fth_frz,
-  fth_srch, fth_enc and fth_rm have not been started, and most of those
-  submodules have not been synthesized on their own, so their sizes are not
-  known.
-- The leaf statistics and eight-key sort (`fth_pe_leaf`, 56,809 cells in
-  `make synth DESIGN=fth_pe_leaf`) are past the 40,000 cells of a layout
-  run and have no submodule to split them by, so they have no layout at
-  list size 8.
+  layouts of fth_path, fth_csr, fth_dma, fth_llr and fth_pe_wide_mem had
+  not finished when these notes were written. The runs of fth_pe_psum,
+  fth_crc_proof, fth_crc_buf and of the submodules of fth_frz, fth_srch,
+  fth_enc and fth_rm have not been started, and most of those submodules
+  have not been synthesized on their own, so their sizes are not known.
+- The leaf statistics and eight-key sort (`fth_pe_leaf`, 56,809 cells) and
+  the proof-size engine (`fth_pe_proof`, 95,053 cells, both from `make
+  synth`) are past the 40,000 cells of a layout run, so the leaf sort at
+  list size 8 and the engine modules outside fth_path, fth_pe_wide_mem and
+  fth_crc_buf have no layout run.
 - A path split between two layout runs with logic on both sides of the
   boundary is timed only before placement, because each run gives 0.75 of
   the period to its own part (`doc/design.rst`, "Layout").
