@@ -3430,12 +3430,11 @@ fth_crc_buf      18,449  0       2,159        +1.216 ns  ``i_push_valid[0]`` to 
 ===============  ======  ======  ===========  =========  ===================================
 
 fth_pe_leaf is past 40,000 cells and has no submodule to split it by (its
-one submodule is a FIFO). The proof-size engine is past it too, because the
-stage 0 to 6 flops and the partial sums keep their full read width at
-N = 16. Neither run is queued, so the leaf sort at list size 8 and the
-engine modules outside the runs above have no layout. The other submodule
-runs have not been synthesized on their own, so their cell counts are not
-known yet, and a submodule past 40,000 cells would have to be split again.
+one submodule is a FIFO), and the proof-size engine is past it as well.
+Neither run is queued, so the leaf sort at list size 8 and the engine
+modules outside the runs above have no layout. The other submodule runs
+have not been synthesized on their own, so their cell counts are not known
+yet, and a submodule past 40,000 cells would have to be split again.
 
 Port budget
 ~~~~~~~~~~~
