@@ -303,3 +303,10 @@ formal-srch:
 	    tail -n 5 $$log; fail=1; fi; \
 	done; \
 	[ $$fail -eq 0 ]
+
+# LAYOUT
+# DESIGN names runs of syn/config.mk, taken in turn from synthesis to the
+# routed design and checked at both corners by syn/check_layout.py.
+.PHONY: pnr
+pnr:
+	bash syn/pnr.sh $(BUILD)/pnr $(DESIGN)

@@ -41,12 +41,53 @@ fth_top_e1_MACROS := $(fth_top_MACROS)
 fth_top_e1_PARTS := fth_pe
 fth_top_e1_CORNERS := WC
 
+# REDUCED RUNS
+# A unit past 40,000 cells is laid out at the proof size of fth_pkg (list
+# size 4, N = 16) or by its submodules, each a run of its own. A run names
+# its top module when that differs from the run name.
+fth_pe_proof_LIST := rtl/fth_engine.f
+fth_pe_proof_TOP := fth_pe
+fth_pe_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_pe_proof_MACROS := fakeram7_64x256
+fth_crc_proof_LIST := rtl/fth_path_crc.f
+fth_crc_proof_TOP := fth_crc
+fth_crc_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_pe_leaf_LIST := rtl/fth_engine.f
+fth_pe_psum_LIST := rtl/fth_engine.f
+fth_pe_wide_mem_LIST := rtl/fth_engine.f
+fth_pe_wide_mem_MACROS := fakeram7_64x256
+fth_crc_buf_LIST := rtl/fth_path_crc.f
+fth_frz_mask_LIST := rtl/fth_frz.f
+fth_frz_crc_LIST := rtl/fth_frz.f
+fth_frz_walk_LIST := rtl/fth_frz.f
+fth_frz_store_LIST := rtl/fth_frz.f
+fth_frz_store_MACROS := fakeram7_2048x39
+fth_srch_accept_LIST := rtl/fth_srch.f
+fth_srch_slot_LIST := rtl/fth_srch.f
+fth_srch_rank_LIST := rtl/fth_srch.f
+fth_srch_disp_LIST := rtl/fth_srch.f
+fth_srch_rec_LIST := rtl/fth_srch.f
+fth_srch_sum_LIST := rtl/fth_srch.f
+fth_enc_crc_LIST := rtl/fth_enc.f
+fth_enc_ins_LIST := rtl/fth_enc.f
+fth_enc_xform_LIST := rtl/fth_enc.f
+fth_rm_prep_LIST := rtl/fth_rm.f
+fth_rm_cw_store_LIST := rtl/fth_rm.f
+fth_rm_walk_LIST := rtl/fth_rm.f
+fth_rm_select_LIST := rtl/fth_rm.f
+fth_rm_pack_LIST := rtl/fth_rm.f
+fth_rm_fbuf_LIST := rtl/fth_rm.f
+fth_rm_fbuf_MACROS := fakeram7_64x256
+fth_rm_drain_LIST := rtl/fth_rm.f
+
 ifeq ($(strip $($(DESIGN)_LIST)),)
   $(error DESIGN must name a unit of syn/config.mk, got '$(DESIGN)')
 endif
 
 export DESIGN_NAME = $(or $($(DESIGN)_TOP),$(DESIGN))
 export VERILOG_TOP_PARAMS = $($(DESIGN)_PARAMS)
+
+export VERILOG_DEFINES = $($(DESIGN)_DEFINES)
 export DESIGN_NICKNAME = $(DESIGN)
 
 # File lists nest with -f and name files from the repository root, so they
@@ -80,3 +121,17 @@ export CORNER = WC
 export CORNERS = $(or $($(DESIGN)_CORNERS),WC BC)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# TIME LIMITS
+# A layout run stops at its limit, which allows for a machine shared with
+# other jobs.
+fth_ras_LAYOUT_LIMIT := 90m
+export LAYOUT_LIMIT = $(or $($(DESIGN)_LAYOUT_LIMIT),240m)
+
+# FLOORPLAN AND PLACEMENT
+# Units run on a square core sized from their cell and macro area, so
+# utilization and placement density may be set per unit.
+export CORE_UTILIZATION = $(or $($(DESIGN)_UTILIZATION),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = $(or $($(DESIGN)_DENSITY_ADDON),0.20)

@@ -89,6 +89,10 @@ continuous integration (`.ci/run`). Single parts:
   netlist then replays the inputs in Icarus, and its outputs must equal the
   RTL's in every cycle. `make netlist-rtl` runs both benches on the RTL in
   Verilator, which checks the benches and the trace.
+- `make pnr DESIGN=<run>` (outside CI): placement and routing of a run of
+  `syn/config.mk` in the OpenROAD flow, checked for routing, router DRC and
+  setup and hold at both corners by `syn/check_layout.py`. DESIGN may name
+  several runs in turn.
 - `make vectors` (outside CI): regenerates the constant tables and the vector
   files in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0.
 - `make accuracy PYTHON=build/venv/bin/python` (outside CI, after
@@ -133,7 +137,13 @@ clause.
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
 The synthesis figures of every unit are in `doc/design.rst` ("Synthesis").
-No unit has been placed or routed.
+fth_ras is placed and routed, with every net routed, no router DRC
+violation and positive setup and hold slack at WC and BC (`make pnr
+DESIGN=fth_ras`). No other unit has a finished layout yet. Units of up to
+about 40,000 cells are runs of their own, and larger units are laid out at
+the proof size of `fth_pkg` or by their submodules. `doc/design.rst`
+("Layout") says which run stands for which unit, what each leaves out and
+which runs have not finished.
 
 ## Gate-level tests
 
@@ -160,8 +170,22 @@ results:
   machine one run of `make synth DESIGN=fth_pe` hit the 60-minute limit of
   the target and a second was stopped when it could not finish in time. The
   slack and the ends under 0.3 ns of the current engine and of fth_top are
-  therefore not known. No unit has been placed or routed. The timing step
-  of fth_top needs about 12 GB of memory.
+  therefore not known. The timing step of fth_top needs about 12 GB of
+  memory.
+- Only fth_ras has a finished layout (`make pnr DESIGN=fth_ras`). The
+  layouts of fth_path, fth_csr, fth_dma, fth_llr and fth_pe_wide_mem had
+  not finished when these notes were written. The runs of fth_pe_psum,
+  fth_crc_proof, fth_crc_buf and of the submodules of fth_frz, fth_srch,
+  fth_enc and fth_rm have not been started, and most of those submodules
+  have not been synthesized on their own, so their sizes are not known.
+- The leaf statistics and eight-key sort (`fth_pe_leaf`, 56,809 cells) and
+  the proof-size engine (`fth_pe_proof`, 95,053 cells, both from `make
+  synth`) are past the 40,000 cells of a layout run, so the leaf sort at
+  list size 8 and the engine modules outside fth_path, fth_pe_wide_mem and
+  fth_crc_buf have no layout run.
+- A path split between two layout runs with logic on both sides of the
+  boundary is timed only before placement, because each run gives 0.75 of
+  the period to its own part (`doc/design.rst`, "Layout").
 - PE regrouping while fewer than eight paths live is not built.
 - Engine loads of different candidates from one bank take turns on its
   single load read per cycle. Two idle engines that take AL 8 hypotheses of
