@@ -20,7 +20,7 @@ netlist-reset:
 	@mkdir -p $(NET_BUILD)
 	@test -f $(NETLIST) || { echo "netlist-reset: FAILED, no netlist $(NETLIST) (make synth DESIGN=$(NET_UNIT))"; exit 1; }
 	@test -n "$(NET_CELLS)" || { echo "netlist-reset: FAILED, no ASAP7 cell models in $(FLOW_HOME)"; exit 1; }
-	$(IVERILOG) -g2012 -o $(NET_BUILD)/reset.vvp -s tb_net_reset rtl/pkg/fth_pkg.sv \
+	$(IVERILOG) -g2012 -o $(NET_BUILD)/reset.vvp -s tb_net_reset -I dv/tb/netlist rtl/pkg/fth_pkg.sv \
 		dv/tb/netlist/tb_net_reset.sv $(NETLIST) $(NET_CELLS) $(NET_MACROS) \
 		> $(NET_BUILD)/reset_build.log 2>&1 || { echo "netlist-reset: FAILED to build"; \
 		grep -v "sorry: ifnone" $(NET_BUILD)/reset_build.log | tail -n 20; exit 1; }
@@ -72,7 +72,7 @@ netlist-test: netlist-trace
 NET_RTL_FLAGS = --binary --timing -O1 -j 2 -Wno-fatal -Wno-TIMESCALEMOD -DNET_RTL=$(NET_ENGINES) \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1" +incdir+dv/tb/netlist
 
-$(NET_BUILD)/tb_net_%_rtl: dv/tb/netlist/tb_net_%.sv dv/tb/netlist/tb_net_ports.svh $(NET_RTL_SOURCES)
+$(NET_BUILD)/tb_net_%_rtl: dv/tb/netlist/tb_net_%.sv dv/tb/netlist/tb_net_ports.svh dv/tb/netlist/tb_net_dut.svh $(NET_RTL_SOURCES)
 	@mkdir -p $(NET_BUILD)
 	$(VERILATOR) $(NET_RTL_FLAGS) -f $(TOP_RTL_F) -f $(TOP_SIM_F) $< --top-module tb_net_$* \
 		--Mdir $(NET_BUILD)/rtl_$*_obj -o ../tb_net_$*_rtl > $(NET_BUILD)/rtl_$*_build.log 2>&1 || \
