@@ -3223,7 +3223,8 @@ halves (``fth_llr``, Storage). fth_top has not been synthesized since, so its
 row still counts the 8 bank macros of before, where the split has 16.
 
 The fth_pe and fth_top rows predate groups F and G of the failing paths
-below, which have not been synthesized.
+below. fth_pe with F and G is run 4 of the engine runs there. fth_top with
+four engines has not been synthesized again.
 
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
@@ -3366,7 +3367,7 @@ G      fail of fth_pe_seq (flush, load or    path unit request picked before the
   A, B, E, F and G cost no decode cycle, because a failing frame ends anyway and
   the decisions already wait for fth_path.
 
-The three runs of fth_pe on the way, each of ``make synth DESIGN=fth_pe``,
+The four runs of fth_pe on the way, each of ``make synth DESIGN=fth_pe``,
 gave these figures.
 
 =====  ======  =======  ============  =========  ========  ========================  ===========
@@ -3379,19 +3380,27 @@ run    groups  cells    area (um2)    WC slack   failing   worst path (cells of 
                                                            u_path/o_pm[108] (62)
 3      A to E  709,097  123,570       0.109 ns   0         stage 7 macro to          34 min 58 s
                                                            u_path/o_pm[108] (54)
+4      A to G  705,241  123,072       0.223 ns   0         ``u_prog/head_r[1]`` to   71 min 42 s
+                                                           ``u_ptr/count_r[286]``
+                                                           (46)
 =====  ======  =======  ============  =========  ========  ========================  ===========
 
 The worst path of run 3 ran from a stage 7 macro read through its SECDED
 decoder, the uncorrectable error and the fail of fth_pe_seq to the metric
-update of fth_path, with 0.109 ns to spare. Groups F and G were changed after
-run 3 and have not been synthesized. The machine was shared with other
-synthesis, simulation and layout jobs at a load of 20 to 30 on eight cores.
-A run of ``make synth DESIGN=fth_pe`` with F alone was stopped at the
-60-minute limit of the target with ABC on the third of the submodules. A run
-with F and G was stopped by hand after 33 minutes, with ten submodules
-mapped, because it could not finish within the limit. The slack of the
-engine with F and G, and its endpoints under 0.3 ns, are therefore not
-measured.
+update of fth_path, with 0.109 ns to spare. Run 4 has groups F and G. The
+machine was shared with other synthesis, simulation and layout jobs, so we
+ran it with the 60-minute synthesis limit of the target raised to 150
+minutes in a copy of the scripts. Two earlier runs on the way, with F alone
+and with F and G, were stopped at that limit or by hand at a load of 20 to
+30 on eight cores.
+
+The stage 7 macro path no longer shows among the worst. Every one of the 319
+endpoints under 0.3 ns in run 4 (``pre_place_margin.txt``) lies on one path
+group of both frames, from the head of the instruction queue in
+``fth_pe_prog`` through the decode of the next instruction to the slot
+reference counts of ``fth_pe_ptr``, with 0.223 to 0.299 ns to spare. We have
+not changed it. Registering the decoded instruction ahead of the pointer
+update would split it, at a cost in decode cycles that is not yet counted.
 
 Engine cells by module
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -163,15 +163,15 @@ results:
 - Every unit and the whole design (fth_top with four engines) met 384 MHz
   at the slow corner before placement, the engine and fth_top by only
   0.109 ns, on a stage 7 macro read through SECDED into the metric update of
-  fth_path (`make synth DESIGN="fth_pe fth_top"`). That path and the other
-  paths from a frame's fail into the metric adders have since been
-  restructured (groups F and G of the design notes, "Failing paths"), but
-  the engine has not been synthesized again. On a fully loaded shared
-  machine one run of `make synth DESIGN=fth_pe` hit the 60-minute limit of
-  the target and a second was stopped when it could not finish in time. The
-  slack and the ends under 0.3 ns of the current engine and of fth_top are
-  therefore not known. The timing step of fth_top needs about 12 GB of
-  memory.
+  fth_path (`make synth DESIGN="fth_pe fth_top"`). With that path and the
+  other paths from a frame's fail into the metric adders restructured
+  (groups F and G of the design notes, "Failing paths"), the engine alone
+  meets 384 MHz with 0.223 ns (`make synth DESIGN=fth_pe`, run with its
+  synthesis limit raised from 60 to 150 minutes on a loaded machine). Its
+  319 endpoints under 0.3 ns all lie on the path from the instruction queue
+  head of `fth_pe_prog` to the slot reference counts of `fth_pe_ptr`, which
+  has not been changed. fth_top with four engines has not been synthesized
+  again, and its timing step needs about 12 GB of memory.
 - Only fth_ras has a finished layout (`make pnr DESIGN=fth_ras`). The
   layouts of fth_path, fth_csr, fth_dma, fth_llr and fth_pe_wide_mem had
   not finished when these notes were written. The runs of fth_pe_psum,
