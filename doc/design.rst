@@ -3149,7 +3149,8 @@ hierarchy by ``DESIGN``, and every unit shares ``syn/constraint.sdc``.
 netlist at the slow corner (WC), and the target prints the cell count, the
 area, the macro count, the worst setup slack, the failing endpoints, the
 endpoints with less than 0.3 ns of slack, the worst path and the run time. A flow error, a missing figure or an unparsed report
-line fails the target, and a unit is stopped after 60 minutes of synthesis.
+line fails the target, and a unit is stopped after 150 minutes of synthesis.
+The limit was 60 minutes until engine runs on a loaded machine needed 72.
 
 ============  ==============================================================
 constraint    value
@@ -3388,11 +3389,9 @@ run    groups  cells    area (um2)    WC slack   failing   worst path (cells of 
 The worst path of run 3 ran from a stage 7 macro read through its SECDED
 decoder, the uncorrectable error and the fail of fth_pe_seq to the metric
 update of fth_path, with 0.109 ns to spare. Run 4 has groups F and G. The
-machine was shared with other synthesis, simulation and layout jobs, so we
-ran it with the 60-minute synthesis limit of the target raised to 150
-minutes in a copy of the scripts. Two earlier runs on the way, with F alone
-and with F and G, were stopped at that limit or by hand at a load of 20 to
-30 on eight cores.
+machine was shared with other synthesis, simulation and layout jobs, and
+two earlier runs on the way, with F alone and with F and G, were stopped at
+the former 60-minute limit or by hand at a load of 20 to 30 on eight cores.
 
 The stage 7 macro path no longer shows among the worst. Every one of the 319
 endpoints under 0.3 ns in run 4 (``pre_place_margin.txt``) lies on one path

@@ -136,11 +136,11 @@ for unit in "${units[@]}"; do
   started=$SECONDS
   status=0
   if [ ${#netlists[@]} -eq 0 ]; then
-    timeout 60m "${flow[@]}" synth > "$work/synth.log" 2>&1 || status=$?
+    timeout 150m "${flow[@]}" synth > "$work/synth.log" 2>&1 || status=$?
   else
     shell=$work/shell
     shell_netlist=$shell/results/asap7/$unit/base/1_2_yosys.v
-    timeout 60m "${flow[@]/#WORK_HOME=*/WORK_HOME=$shell}" "$shell_netlist" \
+    timeout 150m "${flow[@]/#WORK_HOME=*/WORK_HOME=$shell}" "$shell_netlist" \
       > "$work/synth.log" 2>&1 || status=$?
 
     # OpenSTA reads no parameter list on a cell instance, so the overrides

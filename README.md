@@ -166,8 +166,8 @@ results:
   fth_path (`make synth DESIGN="fth_pe fth_top"`). With that path and the
   other paths from a frame's fail into the metric adders restructured
   (groups F and G of the design notes, "Failing paths"), the engine alone
-  meets 384 MHz with 0.223 ns (`make synth DESIGN=fth_pe`, run with its
-  synthesis limit raised from 60 to 150 minutes on a loaded machine). Its
+  meets 384 MHz with 0.223 ns (`make synth DESIGN=fth_pe`, 72 minutes on a
+  loaded machine). Its
   319 endpoints under 0.3 ns all lie on the path from the instruction queue
   head of `fth_pe_prog` to the slot reference counts of `fth_pe_ptr`, which
   has not been changed. fth_top with four engines has not been synthesized
