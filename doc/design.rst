@@ -2985,11 +2985,8 @@ late_llrs       stale beats of 4 failed batches dropped
 llr_errors      8 hypotheses with HYP_LLR_ERROR
 abort           JOB_ABORTED with 60 of 64 hypotheses aborted
 ingest_rate     99 % or 100 % of cycles with a beat taken in both batches
-                at AL 2, 4, 8 and 16 and the second at AL 1, 66 % in the
-                first AL 1 batch, whose span held the bank wait after the
-                reset scrub (the test was changed to wait out the scrub
-                and has not been run since)
-throughput      64 hypotheses finish 4,750 cycles after the last LLR, and
+                at every level, AL 1 to 16
+throughput      64 hypotheses finish 4,701 cycles after the last LLR, and
                 one hypothesis of A = 140 at AL 8 or AL 16 alone takes 947
                 cycles from the last LLR to the record write
 reset           SCRUB_BUSY for 2,048 cycles, a doorbell during the scrub

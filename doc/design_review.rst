@@ -124,9 +124,9 @@ First review
      - medium
      - Repeated LLRs are summed in a staging accumulator so each bank word is
        written once.
-     - ``tb_llr`` AL 16 ingest rate with four engines loading (1.000 beats
-       per cycle); ``tb_top`` test ``ingest_rate`` (96 % and 99 % of
-       cycles).
+     - ``tb_llr`` ingest rate at every level with four engines loading
+       (0.999 to 1.000 beats per cycle); ``tb_top`` test ``ingest_rate``
+       (99 % or 100 % of cycles at every level).
 
 Second review
 -------------

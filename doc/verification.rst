@@ -160,8 +160,8 @@ hand-made descriptors, beats and decode results.
        of a level are bound before their beats are sent. Each batch's beats
        must be taken at 95% of cycles or better.
      - design review 13
-     - failed on seed 1 in its first AL 1 batch (66 %), since changed to
-       wait out the reset scrub and not run again (README, known issues)
+     - passes on seed 1, 99 % or 100 % of cycles in every batch
+       (``make test-top_main``)
    * - ``reset``
      - Reset during a running batch, an ID read in the first cycle after
        reset, SCRUB_BUSY, a doorbell during the scrub, no descriptor fetch or
@@ -198,7 +198,7 @@ hand-made descriptors, beats and decode results.
      - design review 9
      - passes on seed 1 (``make test-top_perf``)
 
-The throughput test measured 4,750 cycles from the last LLR until the 64
+The throughput test measured 4,701 cycles from the last LLR until the 64
 hypotheses finished (4,839 before the LLR banks were split into halves), and
 947 cycles from the last LLR to the record write of one worst code.
 
