@@ -3224,6 +3224,14 @@ The fth_pe and fth_top rows predate groups F and G of the failing paths
 below. fth_pe with F and G is run 4 of the engine runs there. fth_top with
 four engines has not been synthesized again.
 
+fth_top with one engine (``make synth DESIGN=fth_top_e1``, joined with the
+netlist of run 4) has 1,150,237 cells, 51 macros and 240,248 um2 (142,497
+in cells), and meets 384 MHz at WC before placement with 0.223 ns and no
+failing endpoint. Its worst path is the engine's own. Of its 320 endpoints
+under 0.3 ns, 319 are the engine group of run 4, and the other is the APB
+read path from ``i_paddr[4]`` to ``o_prdata[5]`` with 0.274 ns. The run took
+38 min 46 s, its shell synthesis side by side with the engine run.
+
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
                                                     ends

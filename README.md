@@ -170,8 +170,11 @@ results:
   loaded machine). Its
   319 endpoints under 0.3 ns all lie on the path from the instruction queue
   head of `fth_pe_prog` to the slot reference counts of `fth_pe_ptr`, which
-  has not been changed. fth_top with four engines has not been synthesized
-  again, and its timing step needs about 12 GB of memory.
+  has not been changed. fth_top with one engine (`make synth
+  DESIGN=fth_top_e1`, 1,150,237 cells) meets it with the same 0.223 ns, and
+  its only other end under 0.3 ns is the APB read from `i_paddr` to
+  `o_prdata` (0.274 ns). fth_top with four engines has not been
+  synthesized again, and its timing step needs about 12 GB of memory.
 - Only fth_ras has a finished layout (`make pnr DESIGN=fth_ras`). The
   layouts of fth_path, fth_csr, fth_dma, fth_llr and fth_pe_wide_mem had
   not finished when these notes were written. The runs of fth_pe_psum,
