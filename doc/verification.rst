@@ -1500,6 +1500,13 @@ figures above, not runs: we did not run ``.ci/run`` or ``make ci`` on eight
 or on two cores after the change, so neither the half-hour aim on eight
 cores nor the margin on two cores is shown.
 
+A later ``.ci/run`` of the merged design, in a fresh clone on the same
+eight-core machine, passed in 59 minutes of wall time, 27 of them for the
+tests with coverage (``coverage: tests took 1596 s``). Two synthesis runs
+(the engine and the one-engine fth_top) ran beside it for most of that
+time, so this is not the figure of an idle machine either. Its CPU time was
+not measured.
+
 Formal proofs
 -------------
 
