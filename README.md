@@ -154,8 +154,8 @@ results:
 
 | target | check | last result |
 |---|---|---|
-| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | not run on a netlist: FAILED, no `fth_top_e1` netlist in the build folder |
-| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | not run on a netlist: FAILED, no `fth_top_e1` netlist; the RTL run it replays passed (3 hypotheses, 2 detections, 1 encode frame against the model, 3,907 cycles) |
+| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | FAILED: WLAST of the AXI manager and TLAST of the coded-bit stream are X in all 3,072 cycles checked, while their VALIDs are 0. Every other control output is known, and the scrub ends 2,053 cycles after release. 972 s in Icarus, 4 GB |
+| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | not run on the netlist for lack of time; the RTL run it replays passed (3 hypotheses, 2 detections, 1 encode frame against the model, 3,907 cycles) |
 | `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed: scrub done 2,053 cycles after release, 3,905 of 3,907 trace cycles compared with no difference |
 
 ## Known issues
@@ -201,16 +201,11 @@ results:
   large candidate drains, against one beat per cycle at every level in
   `doc/interface.rst`. This was found by reading the notes and is not
   measured (`doc/design_review.rst`, C2).
-- The gate-level tests (`make netlist-reset`, `make netlist-test`) have not
-  run on a netlist. The `fth_top_e1` netlist needs an fth_pe netlist of the
-  same sources, and none was made in this build folder. Scaled linearly
-  from the same Icarus flow on the fth_csr netlist (25,193 cells, 1,000
-  cycles in 6 s of CPU, 262 MB to compile, 93 MB to run), the one-engine
-  netlist (about 1.2 million cells) needs about 11 GB to compile and 4 GB
-  to run, and runs at about 3.5 cycles per second of CPU. The reset test
-  (about 3,100 cycles) then takes about 15 minutes of CPU and the replay
-  (3,907 cycles) about 19 minutes, after a compile of about 11 minutes.
-  These are estimates, not measurements.
+- Started from X, the `fth_top_e1` netlist leaves reset with WLAST of the
+  AXI manager and TLAST of the coded-bit stream unknown in every cycle
+  checked, while WVALID and TVALID are 0 (`make netlist-reset`). The flops
+  that drive them are not reset. The replay of `net_smoke` on the netlist
+  (`make netlist-test`) has not been run, for lack of time.
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128
   (about 10.7 at E = 64), because its lane group spans at most two short
   columns of the interleaver triangle (`make test-rm`).
