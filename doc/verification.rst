@@ -1107,6 +1107,12 @@ ENGINE_STATE, and runs 1,000 more cycles. It passes when:
 - SCRUB_BUSY reads 0 within 4,096 cycles;
 - ENGINE_EN reads ``2^NUM_ENGINES - 1`` and ENGINE_STATE reads 0.
 
+Its first run on the ``fth_top_e1`` netlist failed. o_axi_wlast and
+o_cb_tlast were X in all 3,072 cycles checked, with their VALIDs at 0, while
+every other listed output was known and SCRUB_BUSY read 0 at cycle 2,053
+after release. The run took 972 s and 4 GB in Icarus. ``make netlist-test``
+has not been run on the netlist.
+
 ``make netlist-test`` runs one top-level test on the netlist by replay.
 ``tb_top`` is built on the one-engine RTL with ``TB_TOP_PORTS_ONLY``, which
 leaves out the recovery and performance groups, because they reach into

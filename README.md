@@ -203,8 +203,9 @@ results:
   measured (`doc/design_review.rst`, C2).
 - Started from X, the `fth_top_e1` netlist leaves reset with WLAST of the
   AXI manager and TLAST of the coded-bit stream unknown in every cycle
-  checked, while WVALID and TVALID are 0 (`make netlist-reset`). The flops
-  that drive them are not reset. The replay of `net_smoke` on the netlist
+  checked, while WVALID and TVALID are 0 (`make netlist-reset`). Their
+  sources have not been traced, and an unreset payload register is the
+  likely cause. The replay of `net_smoke` on the netlist
   (`make netlist-test`) has not been run, for lack of time.
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128
   (about 10.7 at E = 64), because its lane group spans at most two short
