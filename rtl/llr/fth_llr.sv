@@ -7,7 +7,7 @@ module fth_llr
     parameter int unsigned NUM_ENGINES = MAX_ENGINES,
     parameter string BANK_MACRO = "fakeram7_256x256",
     parameter string STAGE_MACRO = "fakeregfile_32x46",
-    parameter int unsigned LOAD_GATHER = 3
+    parameter int unsigned LOAD_WINDOW = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -55,49 +55,43 @@ module fth_llr
 );
 
   // Input register
-  logic                                                stream_ready;
-  logic                                                stream_take;
-  fth_llr_in_t                                         stream_in;
-  logic                                                beat_valid;
-  logic                                                beat_ready;
-  fth_llr_in_t                                         beat;
+  logic                                                                stream_ready;
+  logic                                                                stream_take;
+  fth_llr_in_t                                                         stream_in;
+  logic                                                                beat_valid;
+  logic                                                                beat_ready;
+  fth_llr_in_t                                                         beat;
 
   // Ingest to staging
-  logic                                                wr_valid;
-  fth_stage_wr_t                                       wr;
-  logic                                                hand_valid;
-  fth_stage_hand_t                                     hand;
-  logic                                                fill_free;
-  logic                                                stage_ev_valid;
-  fth_llr_cand_t                                       stage_ev;
-  logic            [   NUM_BANKS-1:0]                  stage_busy;
-  logic            [   NUM_BANKS-1:0]                  bound;
-  logic            [             1:0]                  stage_corr;
-  logic            [             1:0]                  stage_uncorr;
+  logic                                                                wr_valid;
+  fth_stage_wr_t                                                       wr;
+  logic                                                                hand_valid;
+  fth_stage_hand_t                                                     hand;
+  logic                                                                fill_free;
+  logic                                                                stage_ev_valid;
+  fth_llr_cand_t                                                       stage_ev;
+  logic            [   NUM_BANKS-1:0]                                  stage_busy;
+  logic            [   NUM_BANKS-1:0]                                  bound;
+  logic            [             1:0]                                  stage_corr;
+  logic            [             1:0]                                  stage_uncorr;
 
   // Bank ports
-  logic            [DRAIN_WRITES-1:0]                  drain_valid;
-  logic            [DRAIN_WRITES-1:0]                  drain_grant;
-  logic                                                drain_urgent;
-  logic            [      BANK_W-1:0]                  drain_bank;
-  logic            [DRAIN_WRITES-1:0][BANK_ADDR_W-1:0] drain_addr;
-  fth_llr_word_t   [DRAIN_WRITES-1:0]                  drain_data;
-  logic            [   NUM_BANKS-1:0]                  load_rd_valid;
-  logic            [   NUM_BANKS-1:0][BANK_ADDR_W-1:0] load_rd_addr;
-  logic            [   NUM_BANKS-1:0]                  load_grant;
-  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_we;
-  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_re;
-  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_corr;
-  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_uncorr;
-  logic            [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_rvalid;
-  fth_llr_word_t   [   NUM_BANKS-1:0][BANK_HALVES-1:0] half_rdata;
-  logic            [   NUM_BANKS-1:0]                  read_half_r;
-  fth_llr_word_t   [   NUM_BANKS-1:0]                  bank_rdata;
-  logic            [   NUM_BANKS-1:0]                  bank_rvalid;
-  logic            [   NUM_BANKS-1:0]                  bank_uncorr;
-  logic            [   NUM_BANKS-1:0]                  load_busy;
-  logic            [   CNT_INC_W-1:0]                  ecc_corr_r;
-  logic            [   CNT_INC_W-1:0]                  ecc_uncorr_r;
+  logic            [DRAIN_WRITES-1:0]                                  drain_valid;
+  logic            [DRAIN_WRITES-1:0]                                  drain_grant;
+  logic                                                                drain_urgent;
+  logic            [      BANK_W-1:0]                                  drain_bank;
+  logic            [DRAIN_WRITES-1:0][BANK_ADDR_W-1:0]                 drain_addr;
+  fth_llr_word_t   [DRAIN_WRITES-1:0]                                  drain_data;
+  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 load_rd_valid;
+  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0][SUB_ADDR_W-1:0] load_rd_addr;
+  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_we;
+  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_corr;
+  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_uncorr;
+  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_rvalid;
+  fth_llr_word_t   [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_rdata;
+  logic            [   NUM_BANKS-1:0]                                  load_busy;
+  logic            [   CNT_INC_W-1:0]                                  ecc_corr_r;
+  logic            [   CNT_INC_W-1:0]                                  ecc_uncorr_r;
 
   // INPUT REGISTER
   // The port is closed in reset and during the scrub.
@@ -183,7 +177,7 @@ module fth_llr
   // LOADS
   fth_llr_load #(
       .NUM_ENGINES(NUM_ENGINES),
-      .GATHER(LOAD_GATHER)
+      .WINDOW     (LOAD_WINDOW)
   ) u_load (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -194,73 +188,55 @@ module fth_llr
       .o_data     (o_load_data),
       .o_last     (o_load_last),
       .o_err      (o_load_err),
+      .i_wr_busy  (sub_we),
       .o_rd_valid (load_rd_valid),
       .o_rd_addr  (load_rd_addr),
-      .i_rd_grant (load_grant),
-      .i_rd_data  (bank_rdata),
-      .i_rd_uncorr(bank_uncorr),
+      .i_rd_data  (sub_rdata),
+      .i_rd_uncorr(sub_uncorr),
       .o_bank_busy(load_busy)
   );
 
   // BANKS
-  // Each bank is split by word parity into two one-port halves. The drain
-  // writes the words of a candidate in order, so its writes alternate halves
-  // and a load read can go beside them on the other half. On a clash the load
-  // goes first while the drain queue holds one word. Once it holds two, the
-  // head write goes first and the word behind it takes the other half in the
-  // same cycle, so the queue never backs up into ingest.
-  always_comb begin
-    logic head_clash;
-    logic next_clash;
-    head_clash = load_rd_valid[drain_bank] && (load_rd_addr[drain_bank][0] == drain_addr[0][0]);
-    next_clash = load_rd_valid[drain_bank] && (load_rd_addr[drain_bank][0] == drain_addr[1][0]);
-    drain_grant[0] = drain_valid[0] && (drain_urgent || !head_clash);
-    drain_grant[1] = drain_grant[0] && drain_valid[1] && !next_clash;
-  end
+  // Each bank is split by word address into eight one-port sub-banks, so
+  // word w of a candidate sits in sub-bank w mod 8. The drain writes first,
+  // and the load ports read the sub-banks that it leaves free.
+  assign drain_grant = drain_valid;
+
+  logic unused_urgent;
+
+  assign unused_urgent = drain_urgent;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic here;
 
     assign here = (drain_bank == BANK_W'(b));
-    assign load_grant[b] = load_rd_valid[b] &&
-        !(drain_grant[0] && here && drain_addr[0][0] == load_rd_addr[b][0]);
 
-    for (genvar h = 0; h < BANK_HALVES; h++) begin : g_half
-      logic                   pick_next;
-      logic [HALF_ADDR_W-1:0] addr;
+    for (genvar h = 0; h < SUB_BANKS; h++) begin : g_sub
+      logic                  pick_next;
+      logic [SUB_ADDR_W-1:0] addr;
 
-      assign pick_next = drain_grant[1] && (drain_addr[1][0] == 1'(h));
-      assign half_we[b][h] = here && ((drain_grant[0] && drain_addr[0][0] == 1'(h)) || pick_next);
-      assign half_re[b][h] = load_grant[b] && (load_rd_addr[b][0] == 1'(h));
-      assign addr = half_we[b][h] ? drain_addr[pick_next][BANK_ADDR_W-1:1] :
-          load_rd_addr[b][BANK_ADDR_W-1:1];
+      assign pick_next = drain_valid[1] && (drain_addr[1][SUB_W-1:0] == SUB_W'(h));
+      assign sub_we[b][h] = here &&
+          ((drain_valid[0] && drain_addr[0][SUB_W-1:0] == SUB_W'(h)) || pick_next);
+      assign addr = sub_we[b][h] ? drain_addr[pick_next][BANK_ADDR_W-1:SUB_W] : load_rd_addr[b][h];
 
       fth_ram_sp #(
-          .WORDS (HALF_WORDS),
+          .WORDS (SUB_WORDS),
           .DATA_W($bits(fth_llr_word_t)),
           .MACRO (BANK_MACRO)
       ) u_ram (
           .i_clk       (i_clk),
           .i_rst_n     (i_rst_n),
-          .i_en        (half_we[b][h] | half_re[b][h]),
-          .i_we        (half_we[b][h]),
+          .i_en        (sub_we[b][h] | load_rd_valid[b][h]),
+          .i_we        (sub_we[b][h]),
           .i_addr      (addr),
           .i_wdata     (drain_data[pick_next]),
-          .o_rdata     (half_rdata[b][h]),
-          .o_rvalid    (half_rvalid[b][h]),
-          .o_err_corr  (half_corr[b][h]),
-          .o_err_uncorr(half_uncorr[b][h])
+          .o_rdata     (sub_rdata[b][h]),
+          .o_rvalid    (sub_rvalid[b][h]),
+          .o_err_corr  (sub_corr[b][h]),
+          .o_err_uncorr(sub_uncorr[b][h])
       );
     end
-
-    // Read return from the half that was read
-    always_ff @(posedge i_clk) begin
-      if (load_grant[b]) read_half_r[b] <= load_rd_addr[b][0];
-    end
-
-    assign bank_rdata[b]  = half_rdata[b][read_half_r[b]];
-    assign bank_rvalid[b] = |half_rvalid[b];
-    assign bank_uncorr[b] = |half_uncorr[b];
   end
 
   // ECC COUNTS
@@ -269,8 +245,8 @@ module fth_llr
       ecc_corr_r   <= '0;
       ecc_uncorr_r <= '0;
     end else begin
-      ecc_corr_r   <= CNT_INC_W'(stage_corr) + CNT_INC_W'($countones(half_corr));
-      ecc_uncorr_r <= CNT_INC_W'(stage_uncorr) + CNT_INC_W'($countones(half_uncorr));
+      ecc_corr_r   <= CNT_INC_W'(stage_corr) + CNT_INC_W'($countones(sub_corr));
+      ecc_uncorr_r <= CNT_INC_W'(stage_uncorr) + CNT_INC_W'($countones(sub_uncorr));
     end
   end
 
@@ -313,19 +289,15 @@ module fth_llr
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_check
     a_write_bound :
-    assert property (|half_we[b] |-> bound[b])
+    assert property (|sub_we[b] |-> bound[b])
     else $error("fth_llr: write to bank %0d, which is not bound", b);
 
     a_one_access :
-    assert property ((half_we[b] & half_re[b]) == '0)
-    else $error("fth_llr: bank %0d half granted twice", b);
-
-    a_one_read :
-    assert property (!(half_re[b][0] && half_re[b][1]))
-    else $error("fth_llr: bank %0d read in both halves", b);
+    assert property ((sub_we[b] & load_rd_valid[b]) == '0)
+    else $error("fth_llr: bank %0d sub-bank read and written together", b);
 
     a_read_latency :
-    assert property (bank_rvalid[b] == $past(load_grant[b]))
+    assert property (sub_rvalid[b] == $past(load_rd_valid[b]))
     else $error("fth_llr: bank %0d read latency is not one cycle", b);
 
     a_release_idle :
@@ -346,9 +318,9 @@ module fth_llr
       );
   end
 
-  a_pair_halves :
-  assert property (drain_valid[1] |-> drain_addr[1][0] != drain_addr[0][0])
-  else $error("fth_llr: paired bank writes fall on one half");
+  a_pair_subbanks :
+  assert property (drain_valid[1] |-> drain_addr[1][SUB_W-1:0] != drain_addr[0][SUB_W-1:0])
+  else $error("fth_llr: paired bank writes fall on one sub-bank");
 
   for (genvar j = 0; j < NUM_ENGINES; j++) begin : g_load_check
     a_load_ready_cand :

@@ -4,7 +4,8 @@ module fth_llr_load
   import fth_llr_pkg::*;
 #(
     parameter int unsigned NUM_ENGINES = MAX_ENGINES,
-    parameter int unsigned GATHER = 3
+    parameter int unsigned WINDOW = 8,
+    parameter int unsigned ENTER = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,290 +19,324 @@ module fth_llr_load
     output logic          [NUM_ENGINES-1:0] o_last,
     output logic          [NUM_ENGINES-1:0] o_err,
 
-    // Bank reads
-    output logic          [NUM_BANKS-1:0]                  o_rd_valid,
-    output logic          [NUM_BANKS-1:0][BANK_ADDR_W-1:0] o_rd_addr,
-    input  logic          [NUM_BANKS-1:0]                  i_rd_grant,
-    input  fth_llr_word_t [NUM_BANKS-1:0]                  i_rd_data,
-    input  logic          [NUM_BANKS-1:0]                  i_rd_uncorr,
-    output logic          [NUM_BANKS-1:0]                  o_bank_busy
+    // Sub-bank reads
+    input  logic          [NUM_BANKS-1:0][SUB_BANKS-1:0]                 i_wr_busy,
+    output logic          [NUM_BANKS-1:0][SUB_BANKS-1:0]                 o_rd_valid,
+    output logic          [NUM_BANKS-1:0][SUB_BANKS-1:0][SUB_ADDR_W-1:0] o_rd_addr,
+    input  fth_llr_word_t [NUM_BANKS-1:0][SUB_BANKS-1:0]                 i_rd_data,
+    input  logic          [NUM_BANKS-1:0][SUB_BANKS-1:0]                 i_rd_uncorr,
+    output logic          [NUM_BANKS-1:0]                                o_bank_busy
 );
 
-  localparam int unsigned SLOTS = NUM_ENGINES;
-  localparam int unsigned SLOT_IDX_W = (SLOTS > 1) ? $clog2(SLOTS) : 1;
-  localparam int unsigned GATHER_W = $clog2(GATHER + 1);
+  localparam int unsigned PORTS = NUM_ENGINES;
+  localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
+  localparam int unsigned WINDOW_W = $clog2(WINDOW);
+  localparam int unsigned TAIL_W = SUBBLOCK_W + 1;
 
-  typedef enum logic [1:0] {
-    LOAD_IDLE  = 2'd0,
-    LOAD_WAIT  = 2'd1,
-    LOAD_RUN   = 2'd2,
-    LOAD_FLUSH = 2'd3
+  typedef enum logic {
+    LOAD_IDLE = 1'b0,
+    LOAD_RUN  = 1'b1
   } load_state_e;
 
-  typedef struct packed {
-    fth_chunk_kind_e      kind;
-    logic [BANK_W-1:0]    bank;
-    logic [LLR_LANES-1:0] mask;
-    logic                 beat_end;
-    logic                 last;
-  } chunk_pipe_t;
+  // Ports
+  load_state_e   [ PORTS-1:0]                             state_r;
+  fth_load_ctx_t [ PORTS-1:0]                             ctx_r;
+  logic          [ PORTS-1:0][SUBBLOCK_W-1:0]             head_r;
+  logic          [ PORTS-1:0][    TAIL_W-1:0]             tail_r;
+  logic          [ PORTS-1:0]                             got_r;
+  logic          [ PORTS-1:0][    WORD_W-1:0]             got_word_r;
+  logic          [PORT_W-1:0]                             turn_r;
 
-  // Slots, one per engine
-  load_state_e   [    SLOTS-1:0]                 state_r;
-  fth_load_ctx_t [    SLOTS-1:0]                 ctx_r;
-  logic          [    SLOTS-1:0][SUBBLOCK_W-1:0] sub_r;
-  fth_chunk_t    [    SLOTS-1:0]                 chunk_r;
-  logic          [    SLOTS-1:0][  GATHER_W-1:0] gather_r;
+  // Look-ahead window, chunk s in slot s mod WINDOW
+  logic          [ PORTS-1:0][    WINDOW-1:0]             slot_valid_r;
+  logic          [ PORTS-1:0][    WINDOW-1:0]             slot_read_r;
+  logic          [ PORTS-1:0][    WINDOW-1:0]             slot_full_r;
+  logic          [ PORTS-1:0][    WINDOW-1:0][WORD_W-1:0] slot_word_r;
+  fth_llr_word_t [ PORTS-1:0][    WINDOW-1:0]             slot_data_r;
+  logic          [ PORTS-1:0][    WINDOW-1:0]             slot_err_r;
 
-  // Per-slot chunk pipeline
-  logic          [    SLOTS-1:0]                 q1_valid_r;
-  chunk_pipe_t   [    SLOTS-1:0]                 q1_r;
-  logic          [    SLOTS-1:0]                 q2_valid_r;
-  chunk_pipe_t   [    SLOTS-1:0]                 q2_r;
-  fth_llr_word_t [    SLOTS-1:0]                 build_r;
-  logic          [    SLOTS-1:0]                 build_err_r;
-  logic          [    SLOTS-1:0]                 out_valid_r;
-  fth_llr_beat_t [    SLOTS-1:0]                 out_data_r;
-  logic          [    SLOTS-1:0]                 out_last_r;
-  logic          [    SLOTS-1:0]                 out_err_r;
+  // Beat build
+  fth_llr_word_t [ PORTS-1:0]                             build_r;
+  logic          [ PORTS-1:0]                             build_err_r;
+  logic          [ PORTS-1:0]                             out_valid_r;
+  fth_llr_beat_t [ PORTS-1:0]                             out_data_r;
+  logic          [ PORTS-1:0]                             out_last_r;
+  logic          [ PORTS-1:0]                             out_err_r;
 
-  // Per-bank read pipeline
-  logic          [NUM_BANKS-1:0][SLOT_IDX_W-1:0] rr_r;
-  logic          [NUM_BANKS-1:0]                 b1_valid_r;
-  logic          [NUM_BANKS-1:0][    LANE_W-1:0] b1_turn_r;
-  fth_llr_word_t [NUM_BANKS-1:0]                 b2_data_r;
-  logic          [NUM_BANKS-1:0]                 b2_err_r;
+  logic          [ PORTS-1:0]                             accept;
+  fth_load_ctx_t [ PORTS-1:0]                             req_ctx;
+  logic          [ PORTS-1:0][    WINDOW-1:0]             eligible;
+  logic          [ PORTS-1:0]                             grant;
+  logic          [ PORTS-1:0][  WINDOW_W-1:0]             grant_slot;
+  logic          [ PORTS-1:0][    WORD_W-1:0]             grant_word;
+  logic          [ PORTS-1:0]                             grant_new;
+  fth_llr_word_t [ PORTS-1:0]                             got_data;
+  logic          [ PORTS-1:0]                             got_err;
+  logic          [ PORTS-1:0]                             consume;
+  fth_chunk_t    [ PORTS-1:0]                             head_chunk;
+  logic          [ PORTS-1:0][  WINDOW_W-1:0]             head_slot;
 
-  logic          [    SLOTS-1:0]                 accept;
-  logic          [    SLOTS-1:0]                 eligible;
-  logic          [    SLOTS-1:0]                 start;
-  logic          [    SLOTS-1:0]                 wants_read;
-  logic          [    SLOTS-1:0]                 fill;
-  logic          [    SLOTS-1:0]                 served;
-  logic          [    SLOTS-1:0]                 issue;
-  logic          [NUM_BANKS-1:0][SLOT_IDX_W-1:0] leader;
-  fth_chunk_t    [    SLOTS-1:0]                 chunk_next;
-
-  if (GATHER < 1) begin : g_gather_check
-    $error("fth_llr_load: GATHER must be at least 1");
+  if (WINDOW < 2 || (1 << WINDOW_W) != WINDOW || WINDOW > SUBBLOCKS) begin : g_window_check
+    $error("fth_llr_load: WINDOW must be a power of two from 2 to %0d", SUBBLOCKS);
   end
 
-  // ACCEPT AND GATHER
-  // A load starts GATHER + 1 cycles after it is accepted, and every waiting
-  // load of the same candidate and code starts with it. Siblings requested
-  // on consecutive cycles then run in step and share every bank read.
-  always_comb begin
-    logic none_idle;
-    none_idle = 1'b1;
-    for (int j = 0; j < SLOTS; j++) begin
-      if (state_r[j] == LOAD_IDLE) none_idle = 1'b0;
-    end
-    for (int j = 0; j < SLOTS; j++) begin
-      accept[j]   = (state_r[j] == LOAD_IDLE) && i_req_valid[j];
-      eligible[j] = (state_r[j] == LOAD_WAIT) && (gather_r[j] == GATHER_W'(GATHER) || none_idle);
-    end
-    for (int j = 0; j < SLOTS; j++) begin
-      start[j] = 1'b0;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (eligible[i] && state_r[j] == LOAD_WAIT && ctx_r[i] == ctx_r[j]) start[j] = 1'b1;
-      end
-    end
+  if (ENTER < 1 || ENTER > WINDOW) begin : g_enter_check
+    $error("fth_llr_load: ENTER must be from 1 to WINDOW");
   end
 
-  // BANK REQUESTS
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      wants_read[j] = (state_r[j] == LOAD_RUN) && (chunk_r[j].kind == CHUNK_READ);
-      fill[j]       = (state_r[j] == LOAD_RUN) && (chunk_r[j].kind != CHUNK_READ);
-    end
-  end
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_req
-    logic [SLOTS-1:0] asking;
-
-    always_comb begin
-      for (int j = 0; j < SLOTS; j++) asking[j] = wants_read[j] && (ctx_r[j].bank == BANK_W'(b));
-    end
-
-    // Round robin from the slot after the last leader
-    always_comb begin
-      leader[b] = rr_r[b];
-      for (int k = SLOTS - 1; k >= 0; k--) begin
-        if (asking[slot_after(rr_r[b], (SLOT_IDX_W+1)'(k))]) begin
-          leader[b] = slot_after(rr_r[b], (SLOT_IDX_W + 1)'(k));
-        end
-      end
-    end
-
-    assign o_rd_valid[b] = |asking;
-    assign o_rd_addr[b]  = {ctx_r[leader[b]].cand, chunk_r[leader[b]].word};
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) rr_r[b] <= '0;
-      else if (o_rd_valid[b] && i_rd_grant[b])
-        rr_r[b] <= slot_after(leader[b], (SLOT_IDX_W + 1)'(1));
-    end
-
-    // Rotate the word so that the chunk's lanes land at their place in the beat
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) b1_valid_r[b] <= 1'b0;
-      else b1_valid_r[b] <= o_rd_valid[b] && i_rd_grant[b];
-    end
-
-    always_ff @(posedge i_clk) begin
-      b1_turn_r[b] <= chunk_r[leader[b]].lane - chunk_r[leader[b]].place;
-      for (int lane = 0; lane < LLR_LANES; lane++) begin
-        b2_data_r[b][lane] <= i_rd_data[b][LANE_W'(lane)+b1_turn_r[b]];
-      end
-      b2_err_r[b] <= b1_valid_r[b] && i_rd_uncorr[b];
-    end
-  end
-
-  // A read serves every slot that wants the same chunk of the same word.
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      logic [    BANK_W-1:0] bank;
-      logic [SLOT_IDX_W-1:0] lead;
-      bank = ctx_r[j].bank;
-      lead = leader[bank];
-      served[j] = wants_read[j] && i_rd_grant[bank] && o_rd_valid[bank] &&
-          ctx_r[j].cand == ctx_r[lead].cand && ctx_r[j].n_log == ctx_r[lead].n_log &&
-          sub_r[j] == sub_r[lead] && chunk_r[j].word == chunk_r[lead].word &&
-          chunk_r[j].lane == chunk_r[lead].lane;
-      issue[j] = fill[j] || served[j];
-      chunk_next[j] =
-          chunk_info(ctx_r[j].n_log, ctx_r[j].mode, ctx_r[j].bound, sub_r[j] + SUBBLOCK_W'(1));
-    end
-  end
-
-  // SLOT STATE
-  for (genvar j = 0; j < SLOTS; j++) begin : g_slot
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        state_r[j]  <= LOAD_IDLE;
-        gather_r[j] <= '0;
-        sub_r[j]    <= '0;
-      end else begin
-        unique case (state_r[j])
-          LOAD_IDLE: begin
-            if (accept[j]) begin
-              state_r[j]  <= LOAD_WAIT;
-              gather_r[j] <= '0;
-              sub_r[j]    <= '0;
-            end
-          end
-          LOAD_WAIT: begin
-            if (start[j]) state_r[j] <= LOAD_RUN;
-            else if (gather_r[j] != GATHER_W'(GATHER)) gather_r[j] <= gather_r[j] + GATHER_W'(1);
-          end
-          LOAD_RUN: begin
-            if (issue[j]) begin
-              sub_r[j] <= sub_r[j] + SUBBLOCK_W'(1);
-              if (chunk_r[j].last) state_r[j] <= LOAD_FLUSH;
-            end
-          end
-          LOAD_FLUSH: begin
-            if (q2_valid_r[j] && q2_r[j].last) state_r[j] <= LOAD_IDLE;
-          end
-          default: state_r[j] <= LOAD_IDLE;
-        endcase
-      end
-    end
-
-    fth_load_ctx_t req_ctx;
-
-    assign req_ctx = load_ctx(
+  // ACCEPT
+  for (genvar j = 0; j < PORTS; j++) begin : g_accept
+    assign accept[j] = (state_r[j] == LOAD_IDLE) && i_req_valid[j];
+    assign req_ctx[j] = load_ctx(
         i_req[j].bank, i_req[j].cand, i_req[j].n_log, i_req[j].e, i_req[j].mode
     );
+  end
+
+  // READ ALLOCATION
+  // A port reads one word a cycle, the oldest chunk of its window whose
+  // sub-bank is free. Writes hold their sub-banks, and ports take the rest in
+  // an order that rotates every cycle. A port whose word is already being
+  // read by another port in the same cycle takes that read too.
+  always_comb begin
+    for (int j = 0; j < PORTS; j++) begin
+      for (int s = 0; s < WINDOW; s++) begin
+        eligible[j][s] = slot_valid_r[j][s] && slot_read_r[j][s] && !slot_full_r[j][s] &&
+            !(got_r[j] && slot_word_r[j][s] == got_word_r[j]);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [NUM_BANKS-1:0][SUB_BANKS-1:0]                 taken;
+    logic [NUM_BANKS-1:0][SUB_BANKS-1:0][SUB_ADDR_W-1:0] taken_addr;
+
+    taken      = i_wr_busy;
+    taken_addr = '0;
+    grant      = '0;
+    grant_slot = '0;
+    grant_word = '0;
+    grant_new  = '0;
+    for (int k = 0; k < PORTS; k++) begin
+      logic [PORT_W-1:0] j;
+      logic [BANK_W-1:0] bank;
+      logic              found;
+
+      j = port_at(turn_r, k);
+      bank = ctx_r[j].bank;
+      found = 1'b0;
+      for (int age = 0; age < WINDOW; age++) begin
+        logic [  WINDOW_W-1:0] slot;
+        logic [    WORD_W-1:0] word;
+        logic [SUB_ADDR_W-1:0] addr;
+        logic [     SUB_W-1:0] sub;
+
+        slot = WINDOW_W'(head_r[j]) + WINDOW_W'(age);
+        word = slot_word_r[j][slot];
+        sub  = word[SUB_W-1:0];
+        addr = {ctx_r[j].cand, word[WORD_W-1:SUB_W]};
+        if (!found && state_r[j] == LOAD_RUN && eligible[j][slot] &&
+            (!taken[bank][sub] || (!i_wr_busy[bank][sub] && taken_addr[bank][sub] == addr))) begin
+          found                 = 1'b1;
+          grant[j]              = 1'b1;
+          grant_slot[j]         = slot;
+          grant_word[j]         = word;
+          grant_new[j]          = !taken[bank][sub];
+          taken[bank][sub]      = 1'b1;
+          taken_addr[bank][sub] = addr;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    o_rd_valid = '0;
+    o_rd_addr  = '0;
+    for (int j = 0; j < PORTS; j++) begin
+      logic [BANK_W-1:0] bank;
+      logic [ SUB_W-1:0] sub;
+      bank = ctx_r[j].bank;
+      sub  = grant_word[j][SUB_W-1:0];
+      if (grant_new[j]) begin
+        o_rd_valid[bank][sub] = 1'b1;
+        o_rd_addr[bank][sub]  = {ctx_r[j].cand, grant_word[j][WORD_W-1:SUB_W]};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) turn_r <= '0;
+    else turn_r <= port_at(turn_r, 1);
+  end
+
+  // PORT STATE
+  for (genvar j = 0; j < PORTS; j++) begin : g_port
+    logic         [ TAIL_W-1:0] tail_base;
+    logic         [ TAIL_W-1:0] head_base;
+    logic         [LOG_N_W-1:0] tail_n_log;
+    fth_rm_mode_e               tail_mode;
+    logic         [  POS_W-1:0] tail_bound;
+    fth_chunk_t   [  ENTER-1:0] tail_chunk;
+    logic         [  ENTER-1:0] unused_tail;
+    logic         [ TAIL_W-1:0] room;
+
+    // Data of the read granted in the previous cycle
+    assign got_data[j] = i_rd_data[ctx_r[j].bank][got_word_r[j][SUB_W-1:0]];
+    assign got_err[j] = i_rd_uncorr[ctx_r[j].bank][got_word_r[j][SUB_W-1:0]];
+
+    // Consume the head chunk once its word is in
+    assign head_slot[j] = WINDOW_W'(head_r[j]);
+    assign head_chunk[j] = chunk_info(ctx_r[j].n_log, ctx_r[j].mode, ctx_r[j].bound, head_r[j]);
+    assign consume[j] = (state_r[j] == LOAD_RUN) && slot_valid_r[j][head_slot[j]] &&
+        slot_full_r[j][head_slot[j]];
+
+    // New chunks enter behind the tail, and a new load starts at chunk 0.
+    assign tail_base = accept[j] ? '0 : tail_r[j];
+    assign head_base = accept[j] ? '0 : TAIL_W'(head_r[j]) + TAIL_W'(consume[j]);
+    assign tail_n_log = accept[j] ? req_ctx[j].n_log : ctx_r[j].n_log;
+    assign tail_mode = accept[j] ? req_ctx[j].mode : ctx_r[j].mode;
+    assign tail_bound = accept[j] ? req_ctx[j].bound : ctx_r[j].bound;
+    assign room = TAIL_W'(WINDOW) - (tail_base - head_base);
+
+    for (genvar e = 0; e < ENTER; e++) begin : g_enter
+      assign tail_chunk[e] = chunk_info(
+          tail_n_log, tail_mode, tail_bound, SUBBLOCK_W'(tail_base + TAIL_W'(e))
+      );
+      assign unused_tail[e] = ^{tail_chunk[e].lane, tail_chunk[e].place, tail_chunk[e].mask,
+                                tail_chunk[e].beat_end, tail_chunk[e].last};
+    end
 
     always_ff @(posedge i_clk) begin
-      if (accept[j]) begin
-        ctx_r[j]   <= req_ctx;
-        chunk_r[j] <= chunk_info(req_ctx.n_log, req_ctx.mode, req_ctx.bound, '0);
-      end else if (issue[j]) begin
-        chunk_r[j] <= chunk_next[j];
+      if (!i_rst_n) begin
+        state_r[j]      <= LOAD_IDLE;
+        head_r[j]       <= '0;
+        tail_r[j]       <= '0;
+        got_r[j]        <= 1'b0;
+        slot_valid_r[j] <= '0;
+      end else begin
+        got_r[j] <= grant[j];
+
+        if (accept[j]) begin
+          state_r[j] <= LOAD_RUN;
+          head_r[j]  <= '0;
+        end else if (consume[j]) begin
+          head_r[j] <= head_r[j] + SUBBLOCK_W'(1);
+          slot_valid_r[j][head_slot[j]] <= 1'b0;
+          if (head_chunk[j].last) state_r[j] <= LOAD_IDLE;
+        end
+
+        if (accept[j] || state_r[j] == LOAD_RUN) begin
+          tail_r[j] <= tail_base;
+          for (int e = 0; e < ENTER; e++) begin
+            if (32'(tail_base) + 32'(e) < SUBBLOCKS && 32'(e) < 32'(room)) begin
+              slot_valid_r[j][WINDOW_W'(tail_base)+WINDOW_W'(e)] <= 1'b1;
+              tail_r[j] <= tail_base + TAIL_W'(e + 1);
+            end
+          end
+        end
       end
     end
 
-    // CHUNK PIPELINE
+    // Slot contents
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        q1_valid_r[j]  <= 1'b0;
-        q2_valid_r[j]  <= 1'b0;
-        out_valid_r[j] <= 1'b0;
-        build_err_r[j] <= 1'b0;
-      end else begin
-        q1_valid_r[j]  <= issue[j];
-        q2_valid_r[j]  <= q1_valid_r[j];
-        out_valid_r[j] <= q2_valid_r[j] && q2_r[j].beat_end;
-        if (q2_valid_r[j]) begin
-          build_err_r[j] <= q2_r[j].beat_end ? 1'b0 : (build_err_r[j] | chunk_err(j));
+      if (grant[j]) got_word_r[j] <= grant_word[j];
+
+      // A returning word fills every slot that waits for it.
+      for (int s = 0; s < WINDOW; s++) begin
+        if (got_r[j] && slot_valid_r[j][s] && slot_read_r[j][s] && !slot_full_r[j][s] &&
+            slot_word_r[j][s] == got_word_r[j]) begin
+          slot_full_r[j][s] <= 1'b1;
+          slot_data_r[j][s] <= got_data[j];
+          slot_err_r[j][s]  <= got_err[j];
+        end
+      end
+
+      if (accept[j] || state_r[j] == LOAD_RUN) begin
+        for (int e = 0; e < ENTER; e++) begin
+          if (32'(tail_base) + 32'(e) < SUBBLOCKS && 32'(e) < 32'(room)) begin
+            logic [WINDOW_W-1:0] slot;
+            logic                hit;
+            slot = WINDOW_W'(tail_base) + WINDOW_W'(e);
+            hit = !accept[j] && got_r[j] && tail_chunk[e].kind == CHUNK_READ &&
+                tail_chunk[e].word == got_word_r[j];
+            slot_read_r[j][slot] <= (tail_chunk[e].kind == CHUNK_READ);
+            slot_word_r[j][slot] <= tail_chunk[e].word;
+            slot_full_r[j][slot] <= (tail_chunk[e].kind != CHUNK_READ) || hit;
+            slot_data_r[j][slot] <= got_data[j];
+            slot_err_r[j][slot]  <= got_err[j];
+          end
         end
       end
     end
 
     always_ff @(posedge i_clk) begin
-      q1_r[j].kind     <= chunk_r[j].kind;
-      q1_r[j].bank     <= ctx_r[j].bank;
-      q1_r[j].mask     <= chunk_r[j].mask;
-      q1_r[j].beat_end <= chunk_r[j].beat_end;
-      q1_r[j].last     <= chunk_r[j].last;
-      q2_r[j]          <= q1_r[j];
+      if (accept[j]) ctx_r[j] <= req_ctx[j];
     end
 
     // BEAT BUILD
+    // The word is rotated so that the chunk's lanes land at their place in
+    // the beat, and the chunk's lanes are merged into the beat being built.
+    fth_llr_word_t merged;
+    logic          chunk_err;
+
+    always_comb begin
+      logic [LANE_W-1:0] shift;
+      shift  = head_chunk[j].lane - head_chunk[j].place;
+      merged = build_r[j];
+      for (int lane = 0; lane < LLR_LANES; lane++) begin
+        if (head_chunk[j].mask[lane]) begin
+          unique case (head_chunk[j].kind)
+            CHUNK_ZERO: merged[lane] = '0;
+            CHUNK_MAX: merged[lane] = LLR_W'(LLR_MAX);
+            default: merged[lane] = slot_data_r[j][head_slot[j]][LANE_W'(lane)+shift];
+          endcase
+        end
+      end
+      chunk_err = (head_chunk[j].kind == CHUNK_READ) && slot_err_r[j][head_slot[j]];
+    end
+
     always_ff @(posedge i_clk) begin
-      if (q2_valid_r[j]) begin
-        build_r[j] <= merged(j);
-        if (q2_r[j].beat_end) begin
-          out_data_r[j] <= merged(j);
-          out_last_r[j] <= q2_r[j].last;
-          out_err_r[j]  <= build_err_r[j] | chunk_err(j);
+      if (!i_rst_n) begin
+        out_valid_r[j] <= 1'b0;
+        build_err_r[j] <= 1'b0;
+      end else begin
+        out_valid_r[j] <= consume[j] && head_chunk[j].beat_end;
+        if (consume[j])
+          build_err_r[j] <= head_chunk[j].beat_end ? 1'b0 : (build_err_r[j] | chunk_err);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (consume[j]) begin
+        build_r[j] <= merged;
+        if (head_chunk[j].beat_end) begin
+          out_data_r[j] <= merged;
+          out_last_r[j] <= head_chunk[j].last;
+          out_err_r[j]  <= build_err_r[j] | chunk_err;
         end
       end
     end
   end
 
-  // Slot index k places after a slot, wrapping at SLOTS
-  function automatic logic [SLOT_IDX_W-1:0] slot_after(input logic [SLOT_IDX_W-1:0] slot,
-                                                       input logic [SLOT_IDX_W:0] k);
-    logic [SLOT_IDX_W:0] index;
-    index = {1'b0, slot} + k;
-    if (32'(index) >= SLOTS) index = index - (SLOT_IDX_W + 1)'(SLOTS);
-    return index[SLOT_IDX_W-1:0];
-  endfunction
-
-  function automatic logic chunk_err(input int j);
-    return (q2_r[j].kind == CHUNK_READ) && b2_err_r[q2_r[j].bank];
-  endfunction
-
-  function automatic fth_llr_word_t merged(input int j);
-    fth_llr_word_t word;
-    word = build_r[j];
-    for (int lane = 0; lane < LLR_LANES; lane++) begin
-      if (q2_r[j].mask[lane]) begin
-        unique case (q2_r[j].kind)
-          CHUNK_ZERO: word[lane] = '0;
-          CHUNK_MAX: word[lane] = LLR_W'(LLR_MAX);
-          default: word[lane] = b2_data_r[q2_r[j].bank][lane];
-        endcase
-      end
-    end
-    return word;
+  // Port k places after a port, wrapping at PORTS
+  function automatic logic [PORT_W-1:0] port_at(input logic [PORT_W-1:0] port, input int k);
+    int index;
+    index = int'(port) + k;
+    if (index >= PORTS) index = index - PORTS;
+    return PORT_W'(index);
   endfunction
 
   always_comb begin
-    for (int j = 0; j < SLOTS; j++) o_req_ready[j] = (state_r[j] == LOAD_IDLE);
+    for (int j = 0; j < PORTS; j++) o_req_ready[j] = (state_r[j] == LOAD_IDLE);
     o_bank_busy = '0;
-    for (int j = 0; j < SLOTS; j++) begin
+    for (int j = 0; j < PORTS; j++) begin
       if (state_r[j] != LOAD_IDLE) o_bank_busy[ctx_r[j].bank] = 1'b1;
     end
   end
 
   // The load needs no K, because the request's mode already follows from it.
-  logic [SLOTS-1:0] unused_k;
+  logic [PORTS-1:0] unused_k;
 
-  for (genvar j = 0; j < SLOTS; j++) begin : g_unused_k
+  for (genvar j = 0; j < PORTS; j++) begin : g_unused_k
     assign unused_k[j] = ^i_req[j].k;
   end
 
@@ -316,23 +351,23 @@ module fth_llr_load
   endclocking
   default disable iff (!i_rst_n);
 
-  logic [SLOTS-1:0][5:0] beats_r;
+  logic [PORTS-1:0][5:0] beats_r;
 
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < SLOTS; j++) begin
+    for (int j = 0; j < PORTS; j++) begin
       if (!i_rst_n || accept[j]) beats_r[j] <= '0;
       else if (o_valid[j]) beats_r[j] <= beats_r[j] + 6'd1;
     end
   end
 
-  for (genvar j = 0; j < SLOTS; j++) begin : g_check
+  a_read_not_written :
+  assert property ((o_rd_valid & i_wr_busy) == '0)
+  else $error("fth_llr_load: read of a sub-bank that is being written");
+
+  for (genvar j = 0; j < PORTS; j++) begin : g_check
     a_req_held :
     assert property (i_req_valid[j] && !o_req_ready[j] |=> i_req_valid[j] && $stable(i_req[j]))
     else $error("fth_llr_load: engine %0d withdrew or changed its request", j);
-
-    a_one_load :
-    assert property (accept[j] |-> state_r[j] == LOAD_IDLE)
-    else $error("fth_llr_load: engine %0d second load while one is outstanding", j);
 
     a_req_code :
     assert property (accept[j] |->
@@ -343,7 +378,7 @@ module fth_llr_load
     // Punctured and shortened spans must cover whole sub-blocks.
     a_req_aligned :
     assert property (accept[j] && i_req[j].mode != RM_REPEAT |->
-      ((32'(g_slot[j].req_ctx.bound) & ((32'(1) << (32'(i_req[j].n_log) - 5)) - 1)) == 0))
+      ((32'(req_ctx[j].bound) & ((32'(1) << (32'(i_req[j].n_log) - 5)) - 1)) == 0))
     else $error("fth_llr_load: engine %0d E %0d does not fill whole sub-blocks", j, i_req[j].e);
 
     a_req_rate :
@@ -355,9 +390,18 @@ module fth_llr_load
     assert property (o_last[j] |-> 32'(beats_r[j]) + 1 == (32'(1) << (32'(ctx_r[j].n_log) - LANE_W)))
     else $error("fth_llr_load: engine %0d load ended after %0d beats", j, beats_r[j] + 1);
 
-    a_lockstep :
-    assert property (issue[j] |-> state_r[j] == LOAD_RUN)
-    else $error("fth_llr_load: engine %0d chunk outside a load", j);
+    a_idle_quiet :
+    assert property (state_r[j] == LOAD_IDLE |-> slot_valid_r[j] == '0 && !grant[j])
+    else $error("fth_llr_load: engine %0d window busy while idle", j);
+
+    a_window_bound :
+    assert property (state_r[j] == LOAD_RUN |->
+      tail_r[j] >= TAIL_W'(head_r[j]) && tail_r[j] - TAIL_W'(head_r[j]) <= TAIL_W'(WINDOW))
+    else $error("fth_llr_load: engine %0d window out of bounds", j);
+
+    a_grant_eligible :
+    assert property (grant[j] |-> eligible[j][grant_slot[j]])
+    else $error("fth_llr_load: engine %0d read for a slot that does not wait", j);
   end
 `endif
 

@@ -9,10 +9,11 @@ package fth_llr_pkg;
   localparam int unsigned WORD_CNT_W = WORD_W + 1;
   localparam int unsigned BANK_WORDS = MAX_CANDS * CAND_WORDS;
   localparam int unsigned BANK_ADDR_W = CAND_W + WORD_W;
-  localparam int unsigned BANK_HALVES = 2;  // even and odd words
-  localparam int unsigned HALF_WORDS = BANK_WORDS / BANK_HALVES;
-  localparam int unsigned HALF_ADDR_W = BANK_ADDR_W - 1;
-  localparam int unsigned DRAIN_WRITES = 2;  // bank writes a cycle, one per half
+  localparam int unsigned SUB_BANKS = 8;  // bank word w sits in sub-bank w mod 8
+  localparam int unsigned SUB_W = 3;
+  localparam int unsigned SUB_WORDS = BANK_WORDS / SUB_BANKS;
+  localparam int unsigned SUB_ADDR_W = BANK_ADDR_W - SUB_W;
+  localparam int unsigned DRAIN_WRITES = 2;  // bank writes a cycle
   localparam int unsigned LANE_W = $clog2(LLR_LANES);
   localparam int unsigned CAND_CNT_W = CAND_W + 1;
   localparam int unsigned BEAT_CNT_W = 7;  // 108 beats at AL 16

@@ -52,70 +52,16 @@ module tb_llr;
   );
 
   // BACKDOOR
-  // Bank word a sits in half a % 2 at half word a / 2, which is word
-  // (a / 2) % 256 of macro row (a / 2) / 256. A code word fits one macro.
-  localparam int MACRO_DEPTH = 256;  // fakeram7_256x256 words
-
-  always @(bus.door_toggle) begin
-    if (bus.door_bank >= 0) begin
-      logic [7:0] addr;
-      logic [7:0] index;
-      int half_word;
-      half_word = bus.door_addr / 2;
-      addr = 8'(half_word % MACRO_DEPTH);
-      index = 8'(bus.door_bit);
-      case ({
-        bus.door_bank[0], 1'(bus.door_addr % 2), 2'(half_word / MACRO_DEPTH)
-      })
-        4'd0:
-        dut.g_bank[0].g_half[0].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd1:
-        dut.g_bank[0].g_half[0].u_ram.g_macro.g_row[1].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd2:
-        dut.g_bank[0].g_half[0].u_ram.g_macro.g_row[2].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd3:
-        dut.g_bank[0].g_half[0].u_ram.g_macro.g_row[3].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd4:
-        dut.g_bank[0].g_half[1].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd5:
-        dut.g_bank[0].g_half[1].u_ram.g_macro.g_row[1].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd6:
-        dut.g_bank[0].g_half[1].u_ram.g_macro.g_row[2].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd7:
-        dut.g_bank[0].g_half[1].u_ram.g_macro.g_row[3].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd8:
-        dut.g_bank[1].g_half[0].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd9:
-        dut.g_bank[1].g_half[0].u_ram.g_macro.g_row[1].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd10:
-        dut.g_bank[1].g_half[0].u_ram.g_macro.g_row[2].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd11:
-        dut.g_bank[1].g_half[0].u_ram.g_macro.g_row[3].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd12:
-        dut.g_bank[1].g_half[1].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd13:
-        dut.g_bank[1].g_half[1].u_ram.g_macro.g_row[1].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        4'd14:
-        dut.g_bank[1].g_half[1].u_ram.g_macro.g_row[2].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        default:
-        dut.g_bank[1].g_half[1].u_ram.g_macro.g_row[3].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-      endcase
+  // Bank word a sits in sub-bank a % 8 at word a / 8, which is one
+  // fakeram7_256x256. A code word fits one macro.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_door_bank
+    for (genvar h = 0; h < SUB_BANKS; h++) begin : g_door_sub
+      always @(bus.door_toggle) begin
+        if (bus.door_bank == b && bus.door_addr % SUB_BANKS == h) begin
+          dut.g_bank[b].g_sub[h].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
+              8'(bus.door_addr / SUB_BANKS), 8'(bus.door_bit));
+        end
+      end
     end
   end
 

@@ -1,5 +1,8 @@
 // TESTS
 class tb_llr_tests;
+  // Longest load, request to last beat, with four engines on one bank
+  localparam longint LOAD_BOUND = 44;
+
   tb_env env;
   tb_llr_vif vif;
   tb_board board;
@@ -462,6 +465,9 @@ class tb_llr_tests;
       $display(
           "tb_llr: loads of N = %0d so far: %0d loads, %0.1f cycles average from request to last beat (worst %0d)",
           1 << n_log, count, latency, worst);
+      board.check(
+          worst <= LOAD_BOUND, $sformatf(
+          "rate: a load of N = %0d took %0d cycles, bound %0d", 1 << n_log, worst, LOAD_BOUND));
     end
   endtask
 
@@ -475,7 +481,9 @@ class tb_llr_tests;
     @(negedge vif.clk);
   endtask
 
-  task automatic test_bitflip();
+  // Single flips in one word of every sub-bank and double flips in another,
+  // then loads whose error beats come from the model's rate-matching index
+  task automatic flip_bank(int bank);
     int seq;
     int als[] = '{3, 0, 1};
     int plans[3][2] = '{'{40, 100}, '{20, 30}, '{60, 80}};
@@ -485,47 +493,63 @@ class tb_llr_tests;
     int data_bit;
 
     seq = next_seq++;
-    bind_batch(seq, 1'b1, 0, 0, als);
+    bind_batch(seq, 1'b1, bank, bank, als);
     foreach (als[c]) begin
-      cands.push_back(make_cand(0, c, als[c]));
-      board.expect_cand(0, 0, c, CAND_OK);
+      cands.push_back(make_cand(bank, c, als[c]));
+      board.expect_cand(bank, bank, c, CAND_OK);
       void'(env.stream.send(seq, c, cands[c].llrs));
     end
     wait_quiet("bit flip", 20000);
 
     corr_before   = board.ecc_corr;
     uncorr_before = board.ecc_uncorr;
-    flip(0, 0, 5, rng.range(0, LLR_DATA_W - 1));
+    // Words 8 to 15 of candidate 0 cover the eight sub-banks with single
+    // flips, and words 24 to 31 with double flips.
+    for (int word = 8; word < 16; word++) flip(bank, 0, word, rng.range(0, LLR_DATA_W - 1));
+    for (int word = 24; word < 32; word++) begin
+      data_bit = rng.range(0, LLR_DATA_W - 2);
+      flip(bank, 0, word, data_bit);
+      flip(bank, 0, word, data_bit + 1);
+      cands[0].bad_words.push_back(word);
+    end
     data_bit = rng.range(0, LLR_DATA_W - 2);
-    flip(0, 0, 9, data_bit);
-    flip(0, 0, 9, data_bit + 1);
-    cands[0].bad_words.push_back(9);
-    data_bit = rng.range(0, LLR_DATA_W - 2);
-    flip(0, 1, 2, data_bit);
-    flip(0, 1, 2, data_bit + 1);
+    flip(bank, 1, 2, data_bit);
+    flip(bank, 1, 2, data_bit + 1);
     cands[1].bad_words.push_back(2);
-    flip(0, 2, 3, rng.range(0, LLR_DATA_W - 1));
-    // Words 5 and 9 of candidate 0 sit in the odd half, word 2 of candidate
-    // 1 in the even half, and candidate 2 takes a single flip in each half.
-    flip(0, 2, 4, rng.range(0, LLR_DATA_W - 1));
+    flip(bank, 2, 3, rng.range(0, LLR_DATA_W - 1));
+    flip(bank, 2, 4, rng.range(0, LLR_DATA_W - 1));
     foreach (cands[c]) begin
       for (int k = 0; k < 2; k++) env.pool.push_back(env.make_job(cands[c], plans[c][k]));
     end
     wait_quiet("bit flip", 20000);
-    board.check(board.ecc_corr > corr_before, "bit flip: no corrected error counted");
-    board.check(board.ecc_uncorr > uncorr_before, "bit flip: no uncorrectable error counted");
+    // Loads of one word in the same cycle share the read, so a word may be
+    // counted once.
+    board.check(
+        board.ecc_corr >= corr_before + 8, $sformatf(
+        "bit flip: bank %0d counted %0d corrected errors", bank, board.ecc_corr - corr_before));
+    board.check(board.ecc_uncorr > uncorr_before, $sformatf(
+                "bit flip: bank %0d counted no uncorrectable error", bank));
+    pulse_close(bank);
+    board.exp_end[bank]++;
+    wait_quiet("bit flip", 1000);
+    pulse_release(bank);
+  endtask
+
+  task automatic test_bitflip();
+    int seq;
+    tb_cand cands[$];
+    longint corr_before;
+    longint uncorr_before;
+
+    flip_bank(0);
+    flip_bank(1);
 
     // Staging flips while an AL 16 candidate accumulates: a double flip in
     // word 5 fails candidate 3, a single flip in word 7 of candidate 4 is
     // corrected. Both words are read back by beats 37 and 39.
     begin
       int stage_als[] = '{3, 0, 1, 4, 4};
-      tb_cand stage_cands[$];
       longint base;
-      pulse_close(0);
-      board.exp_end[0]++;
-      wait_quiet("bit flip", 1000);
-      pulse_release(0);
       seq = next_seq++;
       bind_batch(seq, 1'b1, 0, 0, stage_als);
       cands = {};
@@ -620,6 +644,94 @@ class tb_llr_tests;
     wait_quiet("load alone", 1000);
     board.checkpoint("load alone");
     pulse_release(1);
+  endtask
+
+  // FOUR LOADS OF ONE BANK
+  // Four engines load four different AL 8 and AL 16 candidates of one bank,
+  // asking in consecutive cycles and in one cycle, first with the bank idle
+  // and then while the stream fills further candidates of the same bank.
+  // Each load must end within LOAD_BOUND cycles of its request.
+  task automatic four_loads(tb_cand cands[$], int spacing, output longint worst);
+    foreach (env.engines[j]) begin
+      env.engines[j].last_latency = 0;
+      env.engines[j].delay = j * spacing;
+      env.engines[j].delay_max = 0;
+    end
+    for (int j = 0; j < MAX_ENGINES; j++) env.pool.push_back(env.make_job(cands[j], DCI_A_MAX));
+    wait_loads("four loads", 2000);
+    worst = 0;
+    foreach (env.engines[j]) begin
+      if (env.engines[j].last_latency > worst) worst = env.engines[j].last_latency;
+      env.engines[j].delay_max = 3;
+    end
+  endtask
+
+  task automatic test_load_four();
+    int seq;
+    int als[];
+    tb_cand cands[$];
+    tb_cand filling[$];
+    longint worst;
+    longint idle_worst[2];
+    longint busy_worst[2];
+    int rounds;
+
+    // Candidates 0 to 3 are loaded, 4 to 63 are AL 4 and AL 2 candidates
+    // that keep the stream busy during the second part.
+    als = new[MAX_CANDS];
+    foreach (als[c]) als[c] = (c < 4) ? ((c % 2 == 0) ? 3 : 4) : ((c % 3 == 0) ? 1 : 2);
+    seq = next_seq++;
+    bind_batch(seq, 1'b1, 0, 0, als);
+    foreach (als[c]) begin
+      tb_cand cand;
+      cand = make_cand(0, c, als[c]);
+      board.expect_cand(0, 0, c, CAND_OK);
+      if (c < 4) cands.push_back(cand);
+      else filling.push_back(cand);
+    end
+    env.stream.stall_percent = 0;
+    foreach (cands[c]) void'(env.stream.send(seq, c, cands[c].llrs));
+    wait_stream("four loads", 2000);
+    for (int c = 0; c < 4; c++) begin
+      while (board.exp_status.exists(c)) cycles(1);
+    end
+
+    for (int spacing = 0; spacing < 2; spacing++) begin
+      four_loads(cands, 1 - spacing, idle_worst[spacing]);
+    end
+
+    foreach (filling[c]) void'(env.stream.send(seq, c + 4, filling[c].llrs));
+    cycles(20);
+    busy_worst = '{default: 0};
+    rounds = 0;
+    while (!env.stream.idle() && env.stream.queue.size() > 200) begin
+      four_loads(cands, rounds % 2, worst);
+      if (worst > busy_worst[rounds%2]) busy_worst[rounds%2] = worst;
+      rounds++;
+    end
+    $display(
+        "tb_llr: four loads of four candidates of one bank, request to last beat: %0d cycles at most asked in consecutive cycles, %0d in one cycle; while the bank fills (%0d rounds): %0d and %0d",
+        idle_worst[0], idle_worst[1], rounds, busy_worst[1], busy_worst[0]);
+    board.check(idle_worst[0] <= LOAD_BOUND && idle_worst[1] <= LOAD_BOUND, $sformatf(
+                "four loads: %0d and %0d cycles with the bank idle, bound %0d",
+                idle_worst[0],
+                idle_worst[1],
+                LOAD_BOUND
+                ));
+    board.check(rounds >= 10 && busy_worst[0] <= LOAD_BOUND && busy_worst[1] <= LOAD_BOUND,
+                $sformatf(
+                "four loads: %0d rounds, %0d and %0d cycles while the bank fills, bound %0d",
+                rounds,
+                busy_worst[0],
+                busy_worst[1],
+                LOAD_BOUND
+                ));
+    wait_quiet("four loads", 20000);
+    pulse_close(0);
+    board.exp_end[0]++;
+    wait_quiet("four loads", 1000);
+    board.checkpoint("four loads");
+    pulse_release(0);
   endtask
 
   // RESET
@@ -726,6 +838,7 @@ class tb_llr_tests;
     test_rates();
     test_bitflip();
     test_load_alone();
+    test_load_four();
     test_reset();
   endtask
 endclass

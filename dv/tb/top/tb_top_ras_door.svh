@@ -21,9 +21,9 @@
 `define FTH_RAS_CHANNEL(f, k) \
     `FTH_RAS_PE(0).g_frame[f].u_frame.u_llr.g_channel[k].u_chunk.flip_bit('0, bit_index);
 
-`define FTH_RAS_BANK(b, h, r) \
-    if (bank == b && half == h && row == r) \
-      `FTH_RAS_DUT.u_llr.g_bank[b].g_half[h].u_ram.g_macro.g_row[r].g_col[0].u_cell.g_macro.u_macro.flip_bit(word, bits[i]);
+`define FTH_RAS_BANK(b, h) \
+    if (bank == b && sub == h) \
+      `FTH_RAS_DUT.u_llr.g_bank[b].g_sub[h].u_ram.`FTH_RAS_CELL.flip_bit(word, bits[i]);
 
 `define FTH_RAS_WIDE(w, s) \
     `FTH_RAS_PE(0).u_core.u_wide.g_stage[w].g_bank[s].u_bank.`FTH_RAS_CELL.flip_bit(addr, bits[i]);
@@ -76,35 +76,33 @@ class fth_ras_door;
   endfunction
 
   // LLR BANKS AND STAGING ACCUMULATOR
-  // Bank word a is word (a / 2) % 256 of macro row (a / 2) / 256 in half
-  // a % 2. The flips stay in code bits 0 to 38.
+  // Bank word a is word a / 8 of sub-bank a % 8, one macro each. The flips
+  // stay in code bits 0 to 38.
   function void llr_bank(int bank, int count);
     int bits[$];
     for (int addr = 0; addr < MAX_CANDS * DEC_N_MAX / LLR_LANES; addr++) begin
-      int half;
-      int row;
+      int sub;
       int word;
-      half = addr % 2;
-      row  = (addr / 2) / 256;
-      word = (addr / 2) % 256;
+      sub  = addr % 8;
+      word = addr / 8;
       pick_bits(count, 39, bits);
       foreach (bits[i]) begin
-        `FTH_RAS_BANK(0, 0, 0)
-        `FTH_RAS_BANK(0, 0, 1)
-        `FTH_RAS_BANK(0, 0, 2)
-        `FTH_RAS_BANK(0, 0, 3)
-        `FTH_RAS_BANK(0, 1, 0)
-        `FTH_RAS_BANK(0, 1, 1)
-        `FTH_RAS_BANK(0, 1, 2)
-        `FTH_RAS_BANK(0, 1, 3)
-        `FTH_RAS_BANK(1, 0, 0)
-        `FTH_RAS_BANK(1, 0, 1)
-        `FTH_RAS_BANK(1, 0, 2)
-        `FTH_RAS_BANK(1, 0, 3)
-        `FTH_RAS_BANK(1, 1, 0)
-        `FTH_RAS_BANK(1, 1, 1)
-        `FTH_RAS_BANK(1, 1, 2)
-        `FTH_RAS_BANK(1, 1, 3)
+        `FTH_RAS_BANK(0, 0)
+        `FTH_RAS_BANK(0, 1)
+        `FTH_RAS_BANK(0, 2)
+        `FTH_RAS_BANK(0, 3)
+        `FTH_RAS_BANK(0, 4)
+        `FTH_RAS_BANK(0, 5)
+        `FTH_RAS_BANK(0, 6)
+        `FTH_RAS_BANK(0, 7)
+        `FTH_RAS_BANK(1, 0)
+        `FTH_RAS_BANK(1, 1)
+        `FTH_RAS_BANK(1, 2)
+        `FTH_RAS_BANK(1, 3)
+        `FTH_RAS_BANK(1, 4)
+        `FTH_RAS_BANK(1, 5)
+        `FTH_RAS_BANK(1, 6)
+        `FTH_RAS_BANK(1, 7)
         flips++;
       end
     end
