@@ -55,43 +55,40 @@ module fth_llr
 );
 
   // Input register
-  logic                                                                stream_ready;
-  logic                                                                stream_take;
-  fth_llr_in_t                                                         stream_in;
-  logic                                                                beat_valid;
-  logic                                                                beat_ready;
-  fth_llr_in_t                                                         beat;
+  logic                                                             stream_ready;
+  logic                                                             stream_take;
+  fth_llr_in_t                                                      stream_in;
+  logic                                                             beat_valid;
+  logic                                                             beat_ready;
+  fth_llr_in_t                                                      beat;
 
   // Ingest to staging
-  logic                                                                wr_valid;
-  fth_stage_wr_t                                                       wr;
-  logic                                                                hand_valid;
-  fth_stage_hand_t                                                     hand;
-  logic                                                                fill_free;
-  logic                                                                stage_ev_valid;
-  fth_llr_cand_t                                                       stage_ev;
-  logic            [   NUM_BANKS-1:0]                                  stage_busy;
-  logic            [   NUM_BANKS-1:0]                                  bound;
-  logic            [             1:0]                                  stage_corr;
-  logic            [             1:0]                                  stage_uncorr;
+  logic                                                             wr_valid;
+  fth_stage_wr_t                                                    wr;
+  logic                                                             hand_valid;
+  fth_stage_hand_t                                                  hand;
+  logic                                                             stage_ev_valid;
+  fth_llr_cand_t                                                    stage_ev;
+  logic            [  NUM_BANKS-1:0]                                stage_busy;
+  logic            [  NUM_BANKS-1:0]                                bound;
+  logic                                                             stage_corr;
+  logic                                                             stage_uncorr;
 
   // Bank ports
-  logic            [DRAIN_WRITES-1:0]                                  drain_valid;
-  logic            [DRAIN_WRITES-1:0]                                  drain_grant;
-  logic                                                                drain_urgent;
-  logic            [      BANK_W-1:0]                                  drain_bank;
-  logic            [DRAIN_WRITES-1:0][BANK_ADDR_W-1:0]                 drain_addr;
-  fth_llr_word_t   [DRAIN_WRITES-1:0]                                  drain_data;
-  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 load_rd_valid;
-  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0][SUB_ADDR_W-1:0] load_rd_addr;
-  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_we;
-  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_corr;
-  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_uncorr;
-  logic            [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_rvalid;
-  fth_llr_word_t   [   NUM_BANKS-1:0][  SUB_BANKS-1:0]                 sub_rdata;
-  logic            [   NUM_BANKS-1:0]                                  load_busy;
-  logic            [   CNT_INC_W-1:0]                                  ecc_corr_r;
-  logic            [   CNT_INC_W-1:0]                                  ecc_uncorr_r;
+  logic                                                             bw_valid;
+  logic            [     BANK_W-1:0]                                bw_bank;
+  logic            [BANK_ADDR_W-1:0]                                bw_addr;
+  fth_llr_word_t                                                    bw_data;
+  logic            [  NUM_BANKS-1:0][SUB_BANKS-1:0]                 load_rd_valid;
+  logic            [  NUM_BANKS-1:0][SUB_BANKS-1:0][SUB_ADDR_W-1:0] load_rd_addr;
+  logic            [  NUM_BANKS-1:0][SUB_BANKS-1:0]                 sub_we;
+  logic            [  NUM_BANKS-1:0][SUB_BANKS-1:0]                 sub_corr;
+  logic            [  NUM_BANKS-1:0][SUB_BANKS-1:0]                 sub_uncorr;
+  logic            [  NUM_BANKS-1:0][SUB_BANKS-1:0]                 sub_rvalid;
+  fth_llr_word_t   [  NUM_BANKS-1:0][SUB_BANKS-1:0]                 sub_rdata;
+  logic            [  NUM_BANKS-1:0]                                load_busy;
+  logic            [  CNT_INC_W-1:0]                                ecc_corr_r;
+  logic            [  CNT_INC_W-1:0]                                ecc_uncorr_r;
 
   // INPUT REGISTER
   // The port is closed in reset and during the scrub.
@@ -139,7 +136,6 @@ module fth_llr
       .o_wr            (wr),
       .o_hand_valid    (hand_valid),
       .o_hand          (hand),
-      .i_fill_free     (fill_free),
       .i_stage_ev_valid(stage_ev_valid),
       .i_stage_ev      (stage_ev),
       .i_stage_busy    (stage_busy),
@@ -160,13 +156,10 @@ module fth_llr
       .i_wr        (wr),
       .i_hand_valid(hand_valid),
       .i_hand      (hand),
-      .o_fill_free (fill_free),
-      .o_bw_valid  (drain_valid),
-      .i_bw_grant  (drain_grant),
-      .o_bw_urgent (drain_urgent),
-      .o_bw_bank   (drain_bank),
-      .o_bw_addr   (drain_addr),
-      .o_bw_data   (drain_data),
+      .o_bw_valid  (bw_valid),
+      .o_bw_bank   (bw_bank),
+      .o_bw_addr   (bw_addr),
+      .o_bw_data   (bw_data),
       .o_ev_valid  (stage_ev_valid),
       .o_ev        (stage_ev),
       .o_busy      (stage_busy),
@@ -198,27 +191,14 @@ module fth_llr
 
   // BANKS
   // Each bank is split by word address into eight one-port sub-banks, so
-  // word w of a candidate sits in sub-bank w mod 8. The drain writes first,
-  // and the load ports read the sub-banks that it leaves free.
-  assign drain_grant = drain_valid;
-
-  logic unused_urgent;
-
-  assign unused_urgent = drain_urgent;
-
+  // word w of a candidate sits in sub-bank w mod 8. The staging write goes
+  // first, and the load ports read the sub-banks that it leaves free.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic here;
-
-    assign here = (drain_bank == BANK_W'(b));
-
     for (genvar h = 0; h < SUB_BANKS; h++) begin : g_sub
-      logic                  pick_next;
       logic [SUB_ADDR_W-1:0] addr;
 
-      assign pick_next = drain_valid[1] && (drain_addr[1][SUB_W-1:0] == SUB_W'(h));
-      assign sub_we[b][h] = here &&
-          ((drain_valid[0] && drain_addr[0][SUB_W-1:0] == SUB_W'(h)) || pick_next);
-      assign addr = sub_we[b][h] ? drain_addr[pick_next][BANK_ADDR_W-1:SUB_W] : load_rd_addr[b][h];
+      assign sub_we[b][h] = bw_valid && bw_bank == BANK_W'(b) && bw_addr[SUB_W-1:0] == SUB_W'(h);
+      assign addr = sub_we[b][h] ? bw_addr[BANK_ADDR_W-1:SUB_W] : load_rd_addr[b][h];
 
       fth_ram_sp #(
           .WORDS (SUB_WORDS),
@@ -230,7 +210,7 @@ module fth_llr
           .i_en        (sub_we[b][h] | load_rd_valid[b][h]),
           .i_we        (sub_we[b][h]),
           .i_addr      (addr),
-          .i_wdata     (drain_data[pick_next]),
+          .i_wdata     (bw_data),
           .o_rdata     (sub_rdata[b][h]),
           .o_rvalid    (sub_rvalid[b][h]),
           .o_err_corr  (sub_corr[b][h]),
@@ -307,20 +287,14 @@ module fth_llr
   end
 
   // A candidate is written only before its event, and loaded only after it.
-  for (genvar k = 0; k < DRAIN_WRITES; k++) begin : g_write_check
-    a_write_before_ready :
-    assert property (drain_grant[k] |-> !ready_r[drain_bank][drain_addr[k][BANK_ADDR_W-1:WORD_W]])
-    else
-      $error(
-          "fth_llr: write to candidate %0d of bank %0d after its event",
-          drain_addr[k][BANK_ADDR_W-1:WORD_W],
-          drain_bank
-      );
-  end
-
-  a_pair_subbanks :
-  assert property (drain_valid[1] |-> drain_addr[1][SUB_W-1:0] != drain_addr[0][SUB_W-1:0])
-  else $error("fth_llr: paired bank writes fall on one sub-bank");
+  a_write_before_ready :
+  assert property (bw_valid |-> !ready_r[bw_bank][bw_addr[BANK_ADDR_W-1:WORD_W]])
+  else
+    $error(
+        "fth_llr: write to candidate %0d of bank %0d after its event",
+        bw_addr[BANK_ADDR_W-1:WORD_W],
+        bw_bank
+    );
 
   for (genvar j = 0; j < NUM_ENGINES; j++) begin : g_load_check
     a_load_ready_cand :

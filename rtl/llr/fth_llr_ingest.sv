@@ -36,7 +36,6 @@ module fth_llr_ingest
     output fth_stage_wr_t                   o_wr,
     output logic                            o_hand_valid,
     output fth_stage_hand_t                 o_hand,
-    input  logic                            i_fill_free,
     input  logic                            i_stage_ev_valid,
     input  fth_llr_cand_t                   i_stage_ev,
     input  logic            [NUM_BANKS-1:0] i_stage_busy,
@@ -93,7 +92,6 @@ module fth_llr_ingest
   logic            [   BEAT_CNT_W-1:0]                            xfer_beat_r;
   logic            [   BEAT_CNT_W-1:0]                            xfer_beats_r;
   logic            [    LLR_LANES-1:0]                            xfer_keep_r;
-  logic            [   WORD_CNT_W-1:0]                            xfer_words_r;
 
   // END QUEUE AND WALK
   logic            [              1:0]                            endq_valid_r;
@@ -124,6 +122,11 @@ module fth_llr_ingest
   logic                                                           head_valid;
   logic                                                           head_bound;
   logic            [       BANK_W-1:0]                            head_bank;
+  logic                                                           next_open;
+  logic            [       BANK_W-1:0]                            next_bank;
+  logic                                                           pass_on;
+  logic            [       BANK_W-1:0]                            store_bank;
+  xfer_state_e                                                    store_state;
 
   // Decisions
   logic                                                           consume;
@@ -146,7 +149,6 @@ module fth_llr_ingest
   logic            [   BEAT_CNT_W-1:0]                            xfer_beat_nxt;
   logic            [   BEAT_CNT_W-1:0]                            xfer_beats_nxt;
   logic            [    LLR_LANES-1:0]                            xfer_keep_nxt;
-  logic            [   WORD_CNT_W-1:0]                            xfer_words_nxt;
   logic                                                           batch_take;
   logic                                                           batch_bind;
 
@@ -175,7 +177,18 @@ module fth_llr_ingest
 
   assign head_valid = (outcome_count_r != '0);
   assign head_bound = outcome_bound_r[outcome_rd_r];
-  assign head_bank  = outcome_bank_r[outcome_rd_r];
+  assign head_bank = outcome_bank_r[outcome_rd_r];
+
+  // The first beat of the batch after P ends P and is stored in the same
+  // cycle when that batch is bound and open, so a batch change costs no
+  // cycle of the stream.
+  assign next_bank = outcome_bank_r[outcome_rd_r+OUTCOME_PTR_W'(1)];
+  assign next_open = (outcome_count_r > OUTCOME_CNT_W'(1)) &&
+      outcome_bound_r[outcome_rd_r+OUTCOME_PTR_W'(1)] && !closed_r[next_bank];
+  assign pass_on = i_beat_valid && (beat_seq == ingest_seq_r + BATCH_SEQ_W'(1)) && head_valid &&
+      head_bound && !closed_r[head_bank] && next_open && !log_valid_r;
+  assign store_bank = pass_on ? next_bank : head_bank;
+  assign store_state = pass_on ? XFER_IDLE : xfer_state_r;
 
   // BEAT DECISION
   function automatic logic beat_good(
@@ -202,20 +215,20 @@ module fth_llr_ingest
     finished_cand  = xfer_cand_r;
     wr_valid       = 1'b0;
     wr             = '0;
+    wr.bank        = store_bank;
+    wr.cand        = xfer_cand_r;
     wr.data        = beat_llrs;
     hand_valid     = 1'b0;
     hand           = '0;
-    hand.bank      = head_bank;
-    hand.slot      = slot_r[head_bank];
+    hand.bank      = store_bank;
+    hand.slot      = slot_r[store_bank];
     hand.cand      = xfer_cand_r;
-    hand.words     = xfer_words_r;
     xfer_state_nxt = xfer_state_r;
     xfer_cand_nxt  = xfer_cand_r;
     xfer_beat_nxt  = xfer_beat_r;
     xfer_beats_nxt = xfer_beats_r;
     xfer_keep_nxt  = xfer_keep_r;
-    xfer_words_nxt = xfer_words_r;
-    al             = al_r[head_bank][beat_cand];
+    al             = al_r[store_bank][beat_cand];
     good           = 1'b0;
 
     if (head_valid && !head_bound) begin
@@ -228,7 +241,7 @@ module fth_llr_ingest
     end else if (i_beat_valid && behind) begin
       consume  = 1'b1;
       drop_add = BEAT_CNT_W'(1);
-    end else if (i_beat_valid && ahead) begin
+    end else if (i_beat_valid && ahead && !pass_on) begin
       if (head_valid) begin
         outcome_pop    = 1'b1;
         end_ingest     = 1'b1;
@@ -236,10 +249,16 @@ module fth_llr_ingest
         xfer_state_nxt = XFER_IDLE;
       end
     end else if (i_beat_valid && head_valid && !log_valid_r) begin
+      if (pass_on) begin
+        outcome_pop = 1'b1;
+        end_ingest  = 1'b1;
+        end_walk    = 1'b1;
+      end
+
       // STORE PATH
-      if (xfer_state_r != XFER_IDLE && beat_cand != xfer_cand_r) begin
+      if (store_state != XFER_IDLE && beat_cand != xfer_cand_r) begin
         // A new candidate index cuts the current transfer short
-        if (xfer_state_r == XFER_STORE) begin
+        if (store_state == XFER_STORE) begin
           hand_valid   = 1'b1;
           hand.bad     = 1'b1;
           finished_set = 1'b1;
@@ -249,8 +268,8 @@ module fth_llr_ingest
           drop_add     = xfer_beat_r;
         end
         xfer_state_nxt = XFER_IDLE;
-      end else if (xfer_state_r == XFER_IDLE) begin
-        if (CAND_CNT_W'(beat_cand) >= count_r[head_bank] || seen_r[head_bank][beat_cand]) begin
+      end else if (store_state == XFER_IDLE) begin
+        if (CAND_CNT_W'(beat_cand) >= count_r[store_bank] || seen_r[store_bank][beat_cand]) begin
           // Out of range or repeated
           consume        = 1'b1;
           drop_add       = BEAT_CNT_W'(1);
@@ -258,20 +277,20 @@ module fth_llr_ingest
           err_ingest     = 1'b1;
           xfer_cand_nxt  = beat_cand;
           xfer_state_nxt = i_beat.last ? XFER_IDLE : XFER_DISCARD;
-        end else if (i_fill_free) begin
+        end else begin
           consume        = 1'b1;
           seen_set       = 1'b1;
           finished_cand  = beat_cand;
           xfer_cand_nxt  = beat_cand;
           xfer_beats_nxt = al_beats(al);
           xfer_keep_nxt  = al_last_keep(al);
-          xfer_words_nxt = al_words(al);
           hand.cand      = beat_cand;
-          hand.words     = al_words(al);
           good           = beat_good(i_beat.keep, i_beat.last, '0, al_beats(al), al_last_keep(al));
           if (good) begin
             wr_valid      = 1'b1;
             wr.first      = 1'b1;
+            wr.complete   = (al_beats(al) <= BEAT_CNT_W'(CAND_WORDS));
+            wr.cand       = beat_cand;
             xfer_beat_nxt = BEAT_CNT_W'(1);
             if (i_beat.last) begin
               hand_valid     = 1'b1;
@@ -290,13 +309,14 @@ module fth_llr_ingest
             xfer_state_nxt = i_beat.last ? XFER_IDLE : XFER_DISCARD;
           end
         end
-      end else if (xfer_state_r == XFER_STORE) begin
+      end else if (store_state == XFER_STORE) begin
         consume = 1'b1;
         good = beat_good(i_beat.keep, i_beat.last, xfer_beat_r, xfer_beats_r, xfer_keep_r);
         if (good) begin
           wr_valid      = 1'b1;
           wr.word       = xfer_beat_r[WORD_W-1:0];
           wr.rmw        = (xfer_beat_r >= BEAT_CNT_W'(CAND_WORDS));
+          wr.complete   = (32'(xfer_beat_r) + CAND_WORDS >= 32'(xfer_beats_r));
           xfer_beat_nxt = xfer_beat_r + BEAT_CNT_W'(1);
           if (i_beat.last) begin
             hand_valid     = 1'b1;
@@ -364,9 +384,11 @@ module fth_llr_ingest
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic bind_here;
     logic ingest_here;
+    logic store_here;
 
     assign bind_here   = batch_bind & (i_batch.bank == BANK_W'(b));
     assign ingest_here = head_valid & (head_bank == BANK_W'(b));
+    assign store_here  = head_valid & (store_bank == BANK_W'(b));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -406,8 +428,8 @@ module fth_llr_ingest
         seen_r[b]     <= '0;
         finished_r[b] <= '0;
       end else begin
-        if (seen_set && ingest_here) seen_r[b][beat_cand] <= 1'b1;
-        if (finished_set && ingest_here) finished_r[b][finished_cand] <= 1'b1;
+        if (seen_set && store_here) seen_r[b][beat_cand] <= 1'b1;
+        if (finished_set && store_here) finished_r[b][finished_cand] <= 1'b1;
         if (walk_emit && end_bank == BANK_W'(b)) finished_r[b][walk_cand] <= 1'b1;
       end
     end
@@ -423,14 +445,12 @@ module fth_llr_ingest
       xfer_beat_r  <= '0;
       xfer_beats_r <= '0;
       xfer_keep_r  <= '0;
-      xfer_words_r <= '0;
     end else begin
       xfer_state_r <= xfer_state_nxt;
       xfer_cand_r  <= xfer_cand_nxt;
       xfer_beat_r  <= xfer_beat_nxt;
       xfer_beats_r <= xfer_beats_nxt;
       xfer_keep_r  <= xfer_keep_nxt;
-      xfer_words_r <= xfer_words_nxt;
     end
   end
 
@@ -559,8 +579,8 @@ module fth_llr_ingest
       log_word_r      <= '0;
       log_word_r.kind <= LOG_LLR;
       log_word_r.hyp  <= log_cand;
-      log_word_r.slot <= slot_r[head_bank];
-      log_word_r.seq  <= seq_r[head_bank];
+      log_word_r.slot <= slot_r[store_bank];
+      log_word_r.seq  <= seq_r[store_bank];
     end
   end
 
@@ -597,8 +617,8 @@ module fth_llr_ingest
   else $error("fth_llr_ingest: sequence restart with batches open");
 
   a_store_bound :
-  assert property (wr_valid || hand_valid |-> bound_r[head_bank] && !ended_r[head_bank])
-  else $error("fth_llr_ingest: store into bank %0d, which is not ingesting", head_bank);
+  assert property (wr_valid || hand_valid |-> bound_r[store_bank] && !ended_r[store_bank])
+  else $error("fth_llr_ingest: store into bank %0d, which is not ingesting", store_bank);
 
   a_walk_after_end :
   assert property (end_state_r != END_IDLE |-> ended_r[end_bank] && !end_sent_r[end_bank])
@@ -609,7 +629,7 @@ module fth_llr_ingest
   else $error("fth_llr_ingest: second event for candidate %0d", walk_cand);
 
   a_finish_once :
-  assert property (finished_set |-> !finished_r[head_bank][finished_cand])
+  assert property (finished_set |-> !finished_r[store_bank][finished_cand])
   else $error("fth_llr_ingest: candidate %0d finished twice", finished_cand);
 
   a_end_queue :

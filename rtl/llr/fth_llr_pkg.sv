@@ -6,14 +6,12 @@ package fth_llr_pkg;
   // BANK GEOMETRY
   localparam int unsigned CAND_WORDS = DEC_N_MAX / LLR_LANES;
   localparam int unsigned WORD_W = $clog2(CAND_WORDS);
-  localparam int unsigned WORD_CNT_W = WORD_W + 1;
   localparam int unsigned BANK_WORDS = MAX_CANDS * CAND_WORDS;
   localparam int unsigned BANK_ADDR_W = CAND_W + WORD_W;
   localparam int unsigned SUB_BANKS = 8;  // bank word w sits in sub-bank w mod 8
   localparam int unsigned SUB_W = 3;
   localparam int unsigned SUB_WORDS = BANK_WORDS / SUB_BANKS;
   localparam int unsigned SUB_ADDR_W = BANK_ADDR_W - SUB_W;
-  localparam int unsigned DRAIN_WRITES = 2;  // bank writes a cycle
   localparam int unsigned LANE_W = $clog2(LLR_LANES);
   localparam int unsigned CAND_CNT_W = CAND_W + 1;
   localparam int unsigned BEAT_CNT_W = 7;  // 108 beats at AL 16
@@ -70,18 +68,20 @@ package fth_llr_pkg;
 
   // STAGING COMMANDS
   typedef struct packed {
-    logic              first;  // beat 0 of a candidate
-    logic              rmw;    // add to the word instead of writing it
+    logic              first;     // beat 0 of a candidate
+    logic              rmw;       // add to the staged word
+    logic              complete;  // no later beat adds to the word, so the sum goes to the bank
+    logic [BANK_W-1:0] bank;
+    logic [CAND_W-1:0] cand;
     logic [WORD_W-1:0] word;
     fth_llr_word_t     data;
   } fth_stage_wr_t;
 
   typedef struct packed {
-    logic [BANK_W-1:0]     bank;
-    logic [SLOT_W-1:0]     slot;
-    logic [CAND_W-1:0]     cand;
-    logic [WORD_CNT_W-1:0] words;
-    logic                  bad;    // malformed, nothing to copy
+    logic [BANK_W-1:0] bank;
+    logic [SLOT_W-1:0] slot;
+    logic [CAND_W-1:0] cand;
+    logic              bad;   // malformed candidate, event only
   } fth_stage_hand_t;
 
   // AGGREGATION LEVEL TABLES
@@ -107,15 +107,6 @@ package fth_llr_pkg;
     rest = al_e(al) [LANE_W-1:0];
     if (rest == '0) return '1;
     return LLR_LANES'((17'd1 << rest) - 17'd1);
-  endfunction
-
-  // Words of the received buffer of min(E, N) LLRs
-  function automatic logic [WORD_CNT_W-1:0] al_words(input logic [AL_W-1:0] al);
-    logic [BEAT_CNT_W-1:0] beats;
-    logic [BEAT_CNT_W-1:0] limit;
-    beats = al_beats(al);
-    limit = BEAT_CNT_W'(1) << (al_n_log(al) - LOG_N_W'(LANE_W));
-    return WORD_CNT_W'((beats < limit) ? beats : limit);
   endfunction
 
   // LOAD CHUNKS

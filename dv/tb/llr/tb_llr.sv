@@ -65,37 +65,15 @@ module tb_llr;
     end
   end
 
-  // Staging flips go to the half being filled, at code bit k in column k / 46.
+  // Staging flips go to code bit k in column k / 46.
   localparam int STAGE_WIDTH = 46;
 
-  always @(bus.stage_toggle) begin
-    if (bus.door_bank >= 0) begin
-      logic [4:0] addr;
-      logic [5:0] index;
-      addr  = 5'(bus.stage_word);
-      index = 6'(bus.stage_bit % STAGE_WIDTH);
-      case ({
-        dut.u_stage.fill_half_r, 2'(bus.stage_bit / STAGE_WIDTH)
-      })
-        3'd0:
-        dut.u_stage.g_half[0].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        3'd1:
-        dut.u_stage.g_half[0].u_ram.g_macro.g_row[0].g_col[1].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        3'd2:
-        dut.u_stage.g_half[0].u_ram.g_macro.g_row[0].g_col[2].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        3'd4:
-        dut.u_stage.g_half[1].u_ram.g_macro.g_row[0].g_col[0].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        3'd5:
-        dut.u_stage.g_half[1].u_ram.g_macro.g_row[0].g_col[1].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-        default:
-        dut.u_stage.g_half[1].u_ram.g_macro.g_row[0].g_col[2].u_cell.g_macro.u_macro.flip_bit(
-            addr, index);
-      endcase
+  for (genvar col = 0; col < 3; col++) begin : g_door_stage
+    always @(bus.stage_toggle) begin
+      if (bus.door_bank >= 0 && bus.stage_bit / STAGE_WIDTH == col) begin
+        dut.u_stage.u_ram.g_macro.g_row[0].g_col[col].u_cell.g_macro.u_macro.flip_bit(
+            5'(bus.stage_word), 6'(bus.stage_bit % STAGE_WIDTH));
+      end
     end
   end
 

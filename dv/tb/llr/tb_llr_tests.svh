@@ -429,7 +429,7 @@ class tb_llr_tests;
 
     rate_pass(1'b1, same);
     for (int level = 0; level < NUM_AL; level++) begin
-      board.check(same[level] >= 0.95, $sformatf(
+      board.check(same[level] >= 1.0, $sformatf(
                   "rate: AL %0d ingest %0.3f beats per cycle beside loads of the same bank",
                   al_of_code(
                       level
@@ -439,7 +439,7 @@ class tb_llr_tests;
     end
     rate_pass(1'b0, other);
     for (int level = 0; level < NUM_AL; level++) begin
-      board.check(other[level] >= 0.95, $sformatf(
+      board.check(other[level] >= 1.0, $sformatf(
                   "rate: AL %0d ingest %0.3f beats per cycle beside loads of the other bank",
                   al_of_code(
                       level
@@ -469,6 +469,97 @@ class tb_llr_tests;
           worst <= LOAD_BOUND, $sformatf(
           "rate: a load of N = %0d took %0d cycles, bound %0d", 1 << n_log, worst, LOAD_BOUND));
     end
+  endtask
+
+  // LEVEL ORDER
+  // Batches whose levels fall and rise from one candidate to the next, at
+  // full rate while four engines load from the bank being filled. Apart from
+  // the wait for its first beat, every batch must take one beat a cycle.
+  function automatic llr_array_t repeat_levels(int pattern[], int count);
+    llr_array_t levels;
+    levels = new[count];
+    foreach (levels[c]) levels[c] = pattern[c%pattern.size()];
+    return levels;
+  endfunction
+
+  task automatic test_level_order();
+    llr_array_t batches[$];
+    string names[$];
+    int bank;
+    int prev_bank;
+    longint worst;
+
+    batches.push_back(repeat_levels('{4, 0, 4, 1, 3, 0}, 48));
+    names.push_back("16, 1, 16, 2, 8, 1");
+    batches.push_back(repeat_levels('{4, 0, 0, 0, 4, 1, 3, 0}, 64));
+    names.push_back("16, 1, 1, 1, 16, 2, 8, 1");
+    batches.push_back(repeat_levels('{4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0}, 48));
+    names.push_back("16 then eleven of 1");
+    batches.push_back(repeat_levels('{3, 0, 2, 0, 1, 0, 4, 4, 0, 0, 1, 2}, 64));
+    names.push_back("8, 1, 4, 1, 2, 1, 16, 16, 1, 1, 2, 4");
+    begin
+      llr_array_t levels;
+      levels = new[MAX_CANDS];
+      foreach (levels[c]) levels[c] = rng.range(0, NUM_AL - 1);
+      batches.push_back(levels);
+      names.push_back("random");
+    end
+
+    foreach (env.engines[j]) env.engines[j].latency_max = '{default: 0};
+    bank = 0;
+    prev_bank = -1;
+    foreach (batches[k]) begin
+      int seq;
+      int als[];
+      tb_cand cands[$];
+      longint cycles_taken;
+
+      seq = next_seq++;
+      als = batches[k];
+      bind_batch(seq, 1'b1, bank, bank, als);
+      env.done = {};
+      env.load_from = {};
+      env.jobs_per_event = 4;
+      foreach (als[c]) begin
+        cands.push_back(make_cand(bank, c, als[c]));
+        env.add_cand(cands[c]);
+        board.expect_cand(bank, bank, c, CAND_OK);
+      end
+      if (prev_bank >= 0) board.exp_end[prev_bank]++;
+      env.stream.stall_percent = 0;
+      env.stream.restart_count();
+      foreach (cands[c]) void'(env.stream.send(seq, c, cands[c].llrs));
+      wait_stream("level order", 100000);
+      cycles_taken = env.stream.last_cycle - env.stream.first_cycle + 1;
+      $display("tb_llr: ingest of levels %s: %0d beats in %0d cycles", names[k],
+               env.stream.accepted, cycles_taken);
+      board.check(env.stream.accepted == cycles_taken, $sformatf(
+                  "level order: levels %s took %0d beats in %0d cycles",
+                  names[k],
+                  env.stream.accepted,
+                  cycles_taken
+                  ));
+      wait_quiet("level order", 400000);
+      if (prev_bank >= 0) pulse_release(prev_bank);
+      prev_bank = bank;
+      bank = 1 - bank;
+    end
+    env.jobs_per_event = 0;
+    worst = 0;
+    foreach (env.engines[j]) begin
+      foreach (env.engines[j].latency_max[n_log]) begin
+        if (env.engines[j].latency_max[n_log] > worst) worst = env.engines[j].latency_max[n_log];
+      end
+    end
+    $display("tb_llr: loads during those ingests: %0d cycles at most from request to last beat",
+             worst);
+    board.check(worst <= LOAD_BOUND, $sformatf(
+                "level order: a load took %0d cycles, bound %0d", worst, LOAD_BOUND));
+    pulse_close(prev_bank);
+    board.exp_end[prev_bank]++;
+    wait_quiet("level order", 1000);
+    board.checkpoint("level order");
+    pulse_release(prev_bank);
   endtask
 
   // BIT FLIPS
@@ -836,6 +927,7 @@ class tb_llr_tests;
     test_close();
     test_queue();
     test_rates();
+    test_level_order();
     test_bitflip();
     test_load_alone();
     test_load_four();

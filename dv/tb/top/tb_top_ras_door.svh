@@ -113,9 +113,8 @@ class fth_ras_door;
     for (int addr = 0; addr < DEC_N_MAX / LLR_LANES; addr++) begin
       pick_bits(count, 46, bits);
       foreach (bits[i]) begin
-        `FTH_RAS_DUT.u_llr.u_stage.g_half[0].u_ram.`FTH_RAS_CELL.flip_bit(addr, bits[i]);
-        `FTH_RAS_DUT.u_llr.u_stage.g_half[1].u_ram.`FTH_RAS_CELL.flip_bit(addr, bits[i]);
-        flips += 2;
+        `FTH_RAS_DUT.u_llr.u_stage.u_ram.`FTH_RAS_CELL.flip_bit(addr, bits[i]);
+        flips++;
       end
     end
   endfunction
