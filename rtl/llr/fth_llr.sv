@@ -75,6 +75,10 @@ module fth_llr
   logic                                                             stage_uncorr;
 
   // Bank ports
+  logic                                                             next_valid;
+  logic            [     BANK_W-1:0]                                next_bank;
+  logic            [      SUB_W-1:0]                                next_sub;
+  logic            [  NUM_BANKS-1:0][SUB_BANKS-1:0]                 wr_next;
   logic                                                             bw_valid;
   logic            [     BANK_W-1:0]                                bw_bank;
   logic            [BANK_ADDR_W-1:0]                                bw_addr;
@@ -156,6 +160,9 @@ module fth_llr
       .i_wr        (wr),
       .i_hand_valid(hand_valid),
       .i_hand      (hand),
+      .o_next_valid(next_valid),
+      .o_next_bank (next_bank),
+      .o_next_sub  (next_sub),
       .o_bw_valid  (bw_valid),
       .o_bw_bank   (bw_bank),
       .o_bw_addr   (bw_addr),
@@ -181,7 +188,7 @@ module fth_llr
       .o_data     (o_load_data),
       .o_last     (o_load_last),
       .o_err      (o_load_err),
-      .i_wr_busy  (sub_we),
+      .i_wr_next  (wr_next),
       .o_rd_valid (load_rd_valid),
       .o_rd_addr  (load_rd_addr),
       .i_rd_data  (sub_rdata),
@@ -192,7 +199,13 @@ module fth_llr
   // BANKS
   // Each bank is split by word address into eight one-port sub-banks, so
   // word w of a candidate sits in sub-bank w mod 8. The staging write goes
-  // first, and the load ports read the sub-banks that it leaves free.
+  // first, and the load ports choose their reads a cycle ahead among the
+  // sub-banks that it leaves free.
+  always_comb begin
+    wr_next = '0;
+    wr_next[next_bank][next_sub] = next_valid;
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     for (genvar h = 0; h < SUB_BANKS; h++) begin : g_sub
       logic [SUB_ADDR_W-1:0] addr;

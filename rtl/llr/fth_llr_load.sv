@@ -20,7 +20,7 @@ module fth_llr_load
     output logic          [NUM_ENGINES-1:0] o_err,
 
     // Sub-bank reads
-    input  logic          [NUM_BANKS-1:0][SUB_BANKS-1:0]                 i_wr_busy,
+    input  logic          [NUM_BANKS-1:0][SUB_BANKS-1:0]                 i_wr_next,
     output logic          [NUM_BANKS-1:0][SUB_BANKS-1:0]                 o_rd_valid,
     output logic          [NUM_BANKS-1:0][SUB_BANKS-1:0][SUB_ADDR_W-1:0] o_rd_addr,
     input  fth_llr_word_t [NUM_BANKS-1:0][SUB_BANKS-1:0]                 i_rd_data,
@@ -39,42 +39,46 @@ module fth_llr_load
   } load_state_e;
 
   // Ports
-  load_state_e   [ PORTS-1:0]                             state_r;
-  fth_load_ctx_t [ PORTS-1:0]                             ctx_r;
-  logic          [ PORTS-1:0][SUBBLOCK_W-1:0]             head_r;
-  logic          [ PORTS-1:0][    TAIL_W-1:0]             tail_r;
-  logic          [ PORTS-1:0]                             got_r;
-  logic          [ PORTS-1:0][    WORD_W-1:0]             got_word_r;
-  logic          [PORT_W-1:0]                             turn_r;
+  load_state_e   [    PORTS-1:0]                                 state_r;
+  fth_load_ctx_t [    PORTS-1:0]                                 ctx_r;
+  logic          [    PORTS-1:0][SUBBLOCK_W-1:0]                 head_r;
+  logic          [    PORTS-1:0][    TAIL_W-1:0]                 tail_r;
+  logic          [    PORTS-1:0]                                 got_r;
+  logic          [    PORTS-1:0][    WORD_W-1:0]                 got_word_r;
+  logic          [   PORT_W-1:0]                                 turn_r;
 
   // Look-ahead window, chunk s in slot s mod WINDOW
-  logic          [ PORTS-1:0][    WINDOW-1:0]             slot_valid_r;
-  logic          [ PORTS-1:0][    WINDOW-1:0]             slot_read_r;
-  logic          [ PORTS-1:0][    WINDOW-1:0]             slot_full_r;
-  logic          [ PORTS-1:0][    WINDOW-1:0][WORD_W-1:0] slot_word_r;
-  fth_llr_word_t [ PORTS-1:0][    WINDOW-1:0]             slot_data_r;
-  logic          [ PORTS-1:0][    WINDOW-1:0]             slot_err_r;
+  logic          [    PORTS-1:0][    WINDOW-1:0]                 slot_valid_r;
+  logic          [    PORTS-1:0][    WINDOW-1:0]                 slot_read_r;
+  logic          [    PORTS-1:0][    WINDOW-1:0]                 slot_full_r;
+  logic          [    PORTS-1:0][    WINDOW-1:0][    WORD_W-1:0] slot_word_r;
+  fth_llr_word_t [    PORTS-1:0][    WINDOW-1:0]                 slot_data_r;
+  logic          [    PORTS-1:0][    WINDOW-1:0]                 slot_err_r;
 
   // Beat build
-  fth_llr_word_t [ PORTS-1:0]                             build_r;
-  logic          [ PORTS-1:0]                             build_err_r;
-  logic          [ PORTS-1:0]                             out_valid_r;
-  fth_llr_beat_t [ PORTS-1:0]                             out_data_r;
-  logic          [ PORTS-1:0]                             out_last_r;
-  logic          [ PORTS-1:0]                             out_err_r;
+  fth_llr_word_t [    PORTS-1:0]                                 build_r;
+  logic          [    PORTS-1:0]                                 build_err_r;
+  logic          [    PORTS-1:0]                                 out_valid_r;
+  fth_llr_beat_t [    PORTS-1:0]                                 out_data_r;
+  logic          [    PORTS-1:0]                                 out_last_r;
+  logic          [    PORTS-1:0]                                 out_err_r;
 
-  logic          [ PORTS-1:0]                             accept;
-  fth_load_ctx_t [ PORTS-1:0]                             req_ctx;
-  logic          [ PORTS-1:0][    WINDOW-1:0]             eligible;
-  logic          [ PORTS-1:0]                             grant;
-  logic          [ PORTS-1:0][  WINDOW_W-1:0]             grant_slot;
-  logic          [ PORTS-1:0][    WORD_W-1:0]             grant_word;
-  logic          [ PORTS-1:0]                             grant_new;
-  fth_llr_word_t [ PORTS-1:0]                             got_data;
-  logic          [ PORTS-1:0]                             got_err;
-  logic          [ PORTS-1:0]                             consume;
-  fth_chunk_t    [ PORTS-1:0]                             head_chunk;
-  logic          [ PORTS-1:0][  WINDOW_W-1:0]             head_slot;
+  logic          [    PORTS-1:0]                                 accept;
+  fth_load_ctx_t [    PORTS-1:0]                                 req_ctx;
+  logic          [    PORTS-1:0][    WINDOW-1:0]                 offer;
+  logic          [    PORTS-1:0][    WINDOW-1:0][    WORD_W-1:0] offer_word;
+  logic          [    PORTS-1:0][    WINDOW-1:0][ SUB_BANKS-1:0] offer_sub;
+  logic          [    PORTS-1:0]                                 grant;
+  logic          [    PORTS-1:0][    WORD_W-1:0]                 grant_word;
+  logic          [    PORTS-1:0]                                 issue_r;
+  logic          [    PORTS-1:0][    WORD_W-1:0]                 issue_word_r;
+  logic          [NUM_BANKS-1:0][ SUB_BANKS-1:0]                 rd_valid_r;
+  logic          [NUM_BANKS-1:0][ SUB_BANKS-1:0][SUB_ADDR_W-1:0] rd_addr_r;
+  fth_llr_word_t [    PORTS-1:0]                                 got_data;
+  logic          [    PORTS-1:0]                                 got_err;
+  logic          [    PORTS-1:0]                                 consume;
+  fth_chunk_t    [    PORTS-1:0]                                 head_chunk;
+  logic          [    PORTS-1:0][  WINDOW_W-1:0]                 head_slot;
 
   if (WINDOW < 2 || (1 << WINDOW_W) != WINDOW || WINDOW > SUBBLOCKS) begin : g_window_check
     $error("fth_llr_load: WINDOW must be a power of two from 2 to %0d", SUBBLOCKS);
@@ -93,80 +97,86 @@ module fth_llr_load
   end
 
   // READ ALLOCATION
-  // A port reads one word a cycle, the oldest chunk of its window whose
-  // sub-bank is free. Writes hold their sub-banks, and ports take the rest in
-  // an order that rotates every cycle. A port whose word is already being
-  // read by another port in the same cycle takes that read too.
-  always_comb begin
-    for (int j = 0; j < PORTS; j++) begin
-      for (int s = 0; s < WINDOW; s++) begin
-        eligible[j][s] = slot_valid_r[j][s] && slot_read_r[j][s] && !slot_full_r[j][s] &&
-            !(got_r[j] && slot_word_r[j][s] == got_word_r[j]);
-      end
+  // Reads are chosen a cycle ahead and issued from registers, so no
+  // arbitration lies in front of the sub-bank pins. A port reads one word a
+  // cycle, that of the oldest chunk of its window whose word is neither in
+  // nor on its way and whose sub-bank is free. The staging write of the next
+  // cycle holds its sub-bank, and the ports take the rest in an order that
+  // rotates every cycle.
+  for (genvar j = 0; j < PORTS; j++) begin : g_offer
+    for (genvar age = 0; age < WINDOW; age++) begin : g_age
+      logic [WINDOW_W-1:0] slot;
+      logic [  WORD_W-1:0] word;
+
+      assign slot = WINDOW_W'(head_r[j]) + WINDOW_W'(age);
+      assign word = slot_word_r[j][slot];
+      assign offer[j][age] = (state_r[j] == LOAD_RUN) && slot_valid_r[j][slot] &&
+          slot_read_r[j][slot] && !slot_full_r[j][slot] &&
+          !(issue_r[j] && word == issue_word_r[j]) && !(got_r[j] && word == got_word_r[j]);
+      assign offer_word[j][age] = word;
+      assign offer_sub[j][age] = SUB_BANKS'(1) << word[SUB_W-1:0];
     end
   end
 
   always_comb begin
-    logic [NUM_BANKS-1:0][SUB_BANKS-1:0]                 taken;
-    logic [NUM_BANKS-1:0][SUB_BANKS-1:0][SUB_ADDR_W-1:0] taken_addr;
+    logic [NUM_BANKS-1:0][SUB_BANKS-1:0] taken;
 
-    taken      = i_wr_busy;
-    taken_addr = '0;
+    taken      = i_wr_next;
     grant      = '0;
-    grant_slot = '0;
     grant_word = '0;
-    grant_new  = '0;
     for (int k = 0; k < PORTS; k++) begin
-      logic [PORT_W-1:0] j;
-      logic [BANK_W-1:0] bank;
-      logic              found;
+      logic [   PORT_W-1:0] j;
+      logic [SUB_BANKS-1:0] free;
+      logic [   WINDOW-1:0] fits;
+      logic [   WINDOW-1:0] first;
+      logic [SUB_BANKS-1:0] pick;
+      logic [   WORD_W-1:0] word;
 
       j = port_at(turn_r, k);
-      bank = ctx_r[j].bank;
-      found = 1'b0;
+      free = ~taken[ctx_r[j].bank];
       for (int age = 0; age < WINDOW; age++) begin
-        logic [  WINDOW_W-1:0] slot;
-        logic [    WORD_W-1:0] word;
-        logic [SUB_ADDR_W-1:0] addr;
-        logic [     SUB_W-1:0] sub;
-
-        slot = WINDOW_W'(head_r[j]) + WINDOW_W'(age);
-        word = slot_word_r[j][slot];
-        sub  = word[SUB_W-1:0];
-        addr = {ctx_r[j].cand, word[WORD_W-1:SUB_W]};
-        if (!found && state_r[j] == LOAD_RUN && eligible[j][slot] &&
-            (!taken[bank][sub] || (!i_wr_busy[bank][sub] && taken_addr[bank][sub] == addr))) begin
-          found                 = 1'b1;
-          grant[j]              = 1'b1;
-          grant_slot[j]         = slot;
-          grant_word[j]         = word;
-          grant_new[j]          = !taken[bank][sub];
-          taken[bank][sub]      = 1'b1;
-          taken_addr[bank][sub] = addr;
+        fits[age] = offer[j][age] && ((offer_sub[j][age] & free) != '0);
+      end
+      first = fits & (~fits + WINDOW'(1));
+      pick  = '0;
+      word  = '0;
+      for (int age = 0; age < WINDOW; age++) begin
+        if (first[age]) begin
+          pick |= offer_sub[j][age];
+          word |= offer_word[j][age];
         end
       end
+      grant[j] = (fits != '0);
+      grant_word[j] = word;
+      taken[ctx_r[j].bank] |= pick;
     end
   end
 
-  always_comb begin
-    o_rd_valid = '0;
-    o_rd_addr  = '0;
-    for (int j = 0; j < PORTS; j++) begin
-      logic [BANK_W-1:0] bank;
-      logic [ SUB_W-1:0] sub;
-      bank = ctx_r[j].bank;
-      sub  = grant_word[j][SUB_W-1:0];
-      if (grant_new[j]) begin
-        o_rd_valid[bank][sub] = 1'b1;
-        o_rd_addr[bank][sub]  = {ctx_r[j].cand, grant_word[j][WORD_W-1:SUB_W]};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r     <= '0;
+      rd_valid_r <= '0;
+    end else begin
+      turn_r     <= port_at(turn_r, 1);
+      rd_valid_r <= '0;
+      for (int j = 0; j < PORTS; j++) begin
+        if (grant[j]) rd_valid_r[ctx_r[j].bank][grant_word[j][SUB_W-1:0]] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) turn_r <= '0;
-    else turn_r <= port_at(turn_r, 1);
+    for (int j = 0; j < PORTS; j++) begin
+      if (grant[j]) begin
+        rd_addr_r[ctx_r[j].bank][grant_word[j][SUB_W-1:0]] <= {
+          ctx_r[j].cand, grant_word[j][WORD_W-1:SUB_W]
+        };
+      end
+    end
   end
+
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd_addr  = rd_addr_r;
 
   // PORT STATE
   for (genvar j = 0; j < PORTS; j++) begin : g_port
@@ -210,10 +220,12 @@ module fth_llr_load
         state_r[j]      <= LOAD_IDLE;
         head_r[j]       <= '0;
         tail_r[j]       <= '0;
+        issue_r[j]      <= 1'b0;
         got_r[j]        <= 1'b0;
         slot_valid_r[j] <= '0;
       end else begin
-        got_r[j] <= grant[j];
+        issue_r[j] <= grant[j];
+        got_r[j]   <= issue_r[j];
 
         if (accept[j]) begin
           state_r[j] <= LOAD_RUN;
@@ -238,7 +250,8 @@ module fth_llr_load
 
     // Slot contents
     always_ff @(posedge i_clk) begin
-      if (grant[j]) got_word_r[j] <= grant_word[j];
+      if (grant[j]) issue_word_r[j] <= grant_word[j];
+      if (issue_r[j]) got_word_r[j] <= issue_word_r[j];
 
       // A returning word fills every slot that waits for it.
       for (int s = 0; s < WINDOW; s++) begin
@@ -361,7 +374,7 @@ module fth_llr_load
   end
 
   a_read_not_written :
-  assert property ((o_rd_valid & i_wr_busy) == '0)
+  assert property ((o_rd_valid & $past(i_wr_next)) == '0)
   else $error("fth_llr_load: read of a sub-bank that is being written");
 
   for (genvar j = 0; j < PORTS; j++) begin : g_check
@@ -391,7 +404,8 @@ module fth_llr_load
     else $error("fth_llr_load: engine %0d load ended after %0d beats", j, beats_r[j] + 1);
 
     a_idle_quiet :
-    assert property (state_r[j] == LOAD_IDLE |-> slot_valid_r[j] == '0 && !grant[j])
+    assert property (state_r[j] == LOAD_IDLE |-> slot_valid_r[j] == '0 && !grant[j] &&
+      !issue_r[j] && !got_r[j])
     else $error("fth_llr_load: engine %0d window busy while idle", j);
 
     a_window_bound :
@@ -399,9 +413,16 @@ module fth_llr_load
       tail_r[j] >= TAIL_W'(head_r[j]) && tail_r[j] - TAIL_W'(head_r[j]) <= TAIL_W'(WINDOW))
     else $error("fth_llr_load: engine %0d window out of bounds", j);
 
-    a_grant_eligible :
-    assert property (grant[j] |-> eligible[j][grant_slot[j]])
-    else $error("fth_llr_load: engine %0d read for a slot that does not wait", j);
+    a_read_issued :
+    assert property (grant[j] |=> o_rd_valid[$past(ctx_r[j].bank)][$past(grant_word[j][SUB_W-1:0])])
+    else $error("fth_llr_load: engine %0d read lost", j);
+
+    for (genvar i = j + 1; i < PORTS; i++) begin : g_pair
+      a_own_sub_bank :
+      assert property (!(grant[j] && grant[i] && ctx_r[j].bank == ctx_r[i].bank &&
+        grant_word[j][SUB_W-1:0] == grant_word[i][SUB_W-1:0]))
+      else $error("fth_llr_load: engines %0d and %0d given one sub-bank", j, i);
+    end
   end
 `endif
 

@@ -14,7 +14,10 @@ module fth_llr_stage
     input logic            i_hand_valid,
     input fth_stage_hand_t i_hand,
 
-    // Bank write
+    // Bank write, and the sub-bank of the next cycle's write
+    output logic                            o_next_valid,
+    output logic          [     BANK_W-1:0] o_next_bank,
+    output logic          [      SUB_W-1:0] o_next_sub,
     output logic                            o_bw_valid,
     output logic          [     BANK_W-1:0] o_bw_bank,
     output logic          [BANK_ADDR_W-1:0] o_bw_addr,
@@ -158,12 +161,15 @@ module fth_llr_stage
     else ev_r.status <= CAND_OK;
   end
 
-  assign o_bw_valid = s3_valid_r;
-  assign o_bw_bank  = s3_bank_r;
-  assign o_bw_addr  = s3_addr_r;
-  assign o_bw_data  = s3_data_r;
-  assign o_ev_valid = ev_valid_r;
-  assign o_ev       = ev_r;
+  assign o_next_valid = s2_valid_r && s2_r.complete;
+  assign o_next_bank  = s2_r.bank;
+  assign o_next_sub   = s2_r.word[SUB_W-1:0];
+  assign o_bw_valid   = s3_valid_r;
+  assign o_bw_bank    = s3_bank_r;
+  assign o_bw_addr    = s3_addr_r;
+  assign o_bw_data    = s3_data_r;
+  assign o_ev_valid   = ev_valid_r;
+  assign o_ev         = ev_r;
 
   // BUSY BANKS
   always_comb begin

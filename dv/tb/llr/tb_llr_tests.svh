@@ -1,7 +1,7 @@
 // TESTS
 class tb_llr_tests;
   // Longest load, request to last beat, with four engines on one bank
-  localparam longint LOAD_BOUND = 44;
+  localparam longint LOAD_BOUND = 46;
 
   tb_env env;
   tb_llr_vif vif;
