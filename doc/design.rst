@@ -867,26 +867,29 @@ decoding also overlaps the ingest of its own batch.
 ==============  ==============================================================
 module          role
 ==============  ==============================================================
-fth_llr         input register, bank RAMs and their arbitration, ECC counts
+fth_llr         input register, sub-bank RAMs, ECC counts
 fth_llr_skid    two-entry input register
 fth_llr_ingest  sequence rules, candidate checks, batch state, events, log
-fth_llr_stage   staging accumulator, drain to the banks
-fth_llr_load    four engine load ports, rate recovery
+fth_llr_stage   staging accumulator, bank writes, candidate events
+fth_llr_load    four engine load ports, sub-bank read allocation, rate
+                recovery
 fth_llr_pkg     search interface types, level tables, load chunk decode
 ==============  ==============================================================
 
 Storage
 ~~~~~~~
 
-Each bank holds 2,048 words of 128 bits, split by word parity into two
-halves. A half is one ``fth_ram_sp`` of 1,024 words on four fakeram7_256x256
-macros, one row of the grid per 256 words, and word ``w`` of the bank is word
-``w / 2`` of half ``w mod 2``. The two banks therefore take 16 macros.
-Candidate ``c`` owns bank words ``32c`` to ``32c + 31``. We store the
-received buffer of ``min(E, N)`` values in transmission order, 16 to a word,
-so word ``w`` holds buffer positions ``16w`` to ``16w + 15``. When E exceeds N, position ``p``
-holds the sum of received LLRs ``p``, ``p + N`` and so on. Lanes past the end
-of the buffer are written as 0 and never read back as data.
+Each bank holds 2,048 words of 128 bits in eight sub-banks. Word ``w`` of
+the bank is word ``w / 8`` of sub-bank ``w mod 8``, and a sub-bank is one
+``fth_ram_sp`` of 256 words on a single fakeram7_256x256 macro, so the two
+banks take 16 macros. Each sub-bank has its own port, so a bank serves up
+to eight accesses a cycle. Candidate ``c`` owns bank words ``32c`` to
+``32c + 31``, and word ``k`` of every candidate sits in sub-bank ``k mod 8``.
+We store the received buffer of ``min(E, N)`` values in transmission order,
+16 to a word, so word ``w`` holds buffer positions ``16w`` to ``16w + 15``.
+When E exceeds N, position ``p`` holds the sum of received LLRs ``p``,
+``p + N`` and so on. Lanes past the end of the buffer are written as 0 and
+never read back as data.
 
 =====  ====  ====  =====  ==================================================
 AL     E     N     beats  bank words (a beat is written to word beat mod 32)
@@ -898,27 +901,40 @@ AL     E     N     beats  bank words (a beat is written to word beat mod 32)
 16     1728  512   108    32, each word the sum of three or four beats
 =====  ====  ====  =====  ==================================================
 
-Every candidate passes through a staging accumulator of two halves, each an
-``fth_ram_1r1w`` of 32 words on fakeregfile_32x46 macros. A candidate fills
-one half while the other half drains to its bank, so each bank word is
-written once. A beat of the first pass writes its word. A later beat reads
-the word, and the sum is written two cycles after the read, which is safe
-because a pass is 32 words long. At most four 6-bit values meet in a sum, so
-8 bits hold it exactly (-128 to 124). The drain limits -128 to -127 on the
-way to the bank, which is the single limit that the arithmetic asks for.
+Beat ``b`` of a candidate with ``B`` beats is complete when no later beat
+adds to its word, that is when ``b + 32 >= B``. A complete beat writes its
+word, or the sum of its word, to the bank. A beat that is not complete
+writes it to the staging accumulator, one ``fth_ram_1r1w`` of 32 words on
+three fakeregfile_32x46 macros, and a beat of the second or a later pass
+reads its word there and adds to it. Each bank word is therefore written
+once, by the last beat that reaches it.
 
-The drain reads one word a cycle into a four-entry queue, and the queue
-writes the bank. It starts at word 0 in the cycle after the handover and
-waits only for a sum still in flight to the word it wants, so a new candidate
-can start filling as soon as the older half is read out. The queue writes in
-word order. The head and the entry behind it may both write in one cycle
-when they are words of the same candidate, because consecutive words sit in
-opposite halves. The candidate event leaves with the write of its last word,
-so every word of the candidate has been written by then.
+- AL 1, 2 and 4: every beat is complete, and the accumulator is not used.
+- AL 8: beats 0 to 21 are staged, beats 22 to 31 write words 22 to 31 and
+  beats 32 to 53 write the sums of words 0 to 21.
+- AL 16: beats 0 to 75 are staged, beats 76 to 95 write the sums of words
+  12 to 31 and beats 96 to 107 those of words 0 to 11.
 
-The bank halves and the staging halves do not rely on the scrub. A bank word
-is always written before it is read, because a load follows the candidate's
-event, and a staging word is written on the first pass before any add reads
+The word read for a beat returns in the next cycle and is added in the
+cycle after, when the sum is written back or registered for the bank. The
+bank write therefore comes three cycles after its beat, and a staged word
+is read again 30 cycles after its write at the earliest, because a pass is
+32 beats long. The last 32 beats of every candidate are complete, so the
+accumulator holds nothing of a candidate once its last beat is in, and the
+next candidate can start in the next cycle. At most four 6-bit values meet
+in a sum, so 8 bits hold it exactly (-128 to 124). The sum is limited from
+-128 to -127 on the way to the bank, which is the single limit that the
+arithmetic asks for.
+
+A bank takes at most one write a cycle, and the write always has its
+sub-bank. The candidate event leaves with the write of the candidate's last
+word, so every word has been written by then. A bad candidate's handover
+passes through the same pipeline without a write, so events leave in the
+order in which candidates end.
+
+The sub-banks and the accumulator do not rely on the scrub. A bank word is
+always written before it is read, because a load follows the candidate's
+event, and a staged word is written on the first pass before any add reads
 it. ``i_scrub_busy`` only keeps TREADY low.
 
 Ingest
@@ -928,15 +944,19 @@ Beats enter a two-entry input register, so TREADY comes from a flop and does
 not depend on TUSER. TREADY is also low while ``i_rst_n`` or
 ``i_scrub_busy`` is asserted. A consequence is that up to two beats of a
 batch that must wait are taken before TREADY falls, and they wait in the
-register.
+register. Ingest never waits for the accumulator or the banks, so a bound
+batch is taken at one beat a cycle in any order of levels.
 
 The sequence rules of the interface specification are applied to the beat
 at the head of the register. fth_srch gives the outcome of each batch in
 sequence order, bound to a bank or failed before one, and we keep these in a
 queue of four. The head of the queue is batch ``P``. A failed batch at the
 head, or a bound one that has been closed, is passed at once, which moves
-``P`` on. A beat ahead of ``P`` while ``P`` is bound ends its ingest. A beat
-ahead of ``P`` or equal to it while the queue is empty waits.
+``P`` on. A beat ahead of ``P`` while ``P`` is bound ends its ingest. When
+the beat belongs to the batch right after ``P`` and that batch is bound and
+open, it is stored in the same cycle, so a batch change costs no cycle of
+the stream. A beat ahead of ``P`` or equal to it while the queue is empty
+waits.
 
 Within a bound batch the candidate index and the beat count are checked as
 each beat arrives.
@@ -944,7 +964,6 @@ each beat arrives.
 =====================================  =====================================
 case                                   handling
 =====================================  =====================================
-first beat of a new candidate          needs a free staging half
 index at or above the count, repeat    log, beats dropped to TLAST
 wrong TKEEP or TLAST on a beat         log, candidate handed over as bad,
                                        rest dropped to TLAST
@@ -955,56 +974,59 @@ beat of a later batch before TLAST     no log, transfer abandoned, the
 close before TLAST                     no log, transfer abandoned
 =====================================  =====================================
 
-A bad candidate takes the drain queue without data, so its event keeps its
-place behind earlier candidates. When an ahead beat ends a batch, a walk
-over its candidates (one a cycle, waiting for drain events) sends an LLR
-error event for each candidate that has none. The end event follows once the
-drain holds nothing of the bank. A closed batch gets no walk.
+When an ahead beat ends a batch, a walk over its candidates (one a cycle,
+waiting for staging events) sends an LLR error event for each candidate
+that has none. The end event follows once the staging pipeline holds
+nothing of the bank. A closed batch gets no walk.
 
 Loads
 ~~~~~
 
-A load walks the 32 natural sub-blocks in order, one a cycle. Sub-block
-``s`` covers natural positions ``s N/32`` to ``(s + 1) N/32 - 1`` and comes
-from interleaved sub-block ``k`` with ``SUBBLOCK_PERM[k] = s``. For every
-DCI code N - E and E are multiples of N/32, so a punctured or shortened span
-is made of whole sub-blocks, and each sub-block is either one bank read, all
-zeros or all +127. The read word is rotated so that its sub-block lands at
-its place in the beat. A beat holds 512/N sub-blocks, so a load takes 32
-sub-block cycles at every N. This is one beat a cycle at N = 512, one every
-two cycles at N = 256 and one every four at N = 128, which is the slower load
+A load walks the 32 natural sub-blocks in order. Sub-block ``s`` covers
+natural positions ``s N/32`` to ``(s + 1) N/32 - 1`` and comes from
+interleaved sub-block ``k`` with ``SUBBLOCK_PERM[k] = s``. For every DCI code
+N - E and E are multiples of N/32, so a punctured or shortened span is made
+of whole sub-blocks, and each sub-block is either one bank word, all zeros
+or all +127. The word is rotated so that its sub-block lands at its place in
+the beat. A beat holds 512/N sub-blocks, so a load takes 32 sub-block
+cycles at every N. This is one beat a cycle at N = 512, one every two
+cycles at N = 256 and one every four at N = 128, which is the slower load
 that the smaller codes are allowed.
 
-A load waits LOAD_GATHER + 1 cycles (LOAD_GATHER is 3) after its request is
-taken, and every waiting load with the same bank, candidate, N, mode and E
-starts with it. Sibling hypotheses are dispatched on consecutive cycles, so
-their loads start together, run in step, and share every bank read. The wait
-ends early when all four ports are busy. Each bank takes one load read a
-cycle. Loads take turns round robin, and a read serves every port that wants
-the same sub-block of the same word.
+Each load port keeps a window of its next eight sub-blocks (LOAD_WINDOW),
+and two sub-blocks enter it a cycle from the cycle of the request. In every
+cycle a port chooses the word that it reads in the next cycle, that of the
+oldest sub-block in its window whose word is neither in nor on its way and
+whose sub-bank is free. The returning word fills every sub-block of the
+window that takes it, and sub-blocks leave the window in order, one a
+cycle, as soon as their word is in (a filled sub-block needs none). A read
+chosen in cycle ``t`` is issued from a register in ``t + 1``, fills the
+window at the end of ``t + 2``, is merged into the beat in ``t + 3``, and
+the beat leaves in ``t + 4``. A load alone therefore takes 37 cycles from
+request to last beat at N = 512.
 
-The read goes to the half of its word, and the drain writes beside it on the
-other half. When a drain write and the load read want the same half, the
-rule depends on the drain queue:
+The staging write of the next cycle is known one cycle ahead, and its
+sub-bank is left free. The ports take the other sub-banks of their bank in
+an order that rotates every cycle, and the choice is registered (see
+Synthesis). Each port reads for itself, so sibling loads that ask in one
+cycle read the same words in turn rather than share them, and a load no
+longer waits for siblings to gather. The words of one code visit the
+sub-banks in the same order for every candidate, so four loads asked in one
+cycle start on one sub-bank and spread out over the first few cycles. Loads
+of one bank never meet the writes of the other.
 
-- With one word queued, the load reads first and the write waits.
-- With two words queued, the head writes first and the load waits. The word
-  behind the head writes in the same cycle on the other half, unless the
-  load reads that half or the head is the last word of its candidate.
+We have no proof of a bound. The unit test measures the longest load (see
+Unit test) and fails above LOAD_BOUND, 46 cycles from request to last beat.
+The 879 cycles from dispatch to result of ``perf_latency``
+(``make test-top_perf``) were measured with 40-cycle loads, so a load at
+the bound adds at most 6 cycles to them.
 
-The queue therefore never holds more than two words, the drain never waits
-for queue space, and ingest keeps one beat a cycle while the engines load
-from the bank being filled. A load read that loses to the head usually
-frees the word behind it too, so the queue falls back to one word and the
-load goes next. Where the head is the last word of a candidate, the next
-candidate's first word can hold the load once more, so a load read waits at
-most two cycles in a row. Loads from the other bank never meet the drain.
-
-Each half has its own SECDED check, and a load takes the data and the error
-flags of the half that it read. An uncorrectable error in a bank word sets
-``o_load_err`` on every beat that takes an LLR from that word. At N = 512 that is one beat, and at N = 128 a
-word holds four sub-blocks and can touch four beats. An uncorrectable error
-in a staging half makes the candidate's event ``CAND_MEM_ERROR``.
+Each sub-bank has its own SECDED check, and a load takes the data and the
+error flags of the sub-bank that it read. An uncorrectable error in a bank
+word sets ``o_load_err`` on every beat that takes an LLR from that word. At
+N = 512 that is one beat, and at N = 128 a word holds four sub-blocks and
+can touch four beats. An uncorrectable error in the accumulator makes the
+candidate's event ``CAND_MEM_ERROR``.
 
 Search interface
 ~~~~~~~~~~~~~~~~
@@ -1064,8 +1086,8 @@ o_cnt_drop_inc     beats behind ``P``, every beat of a bad, out-of-range or
                    the count leaves at up to 15 a cycle.
 o_cnt_err_inc      each logged LLR error, and each candidate failed by the
                    end walk
-o_ecc_corr_inc     corrected reads of the banks and staging halves
-o_ecc_uncorr_inc   uncorrectable reads of the banks and staging halves
+o_ecc_corr_inc     corrected reads of the banks and the accumulator
+o_ecc_uncorr_inc   uncorrectable reads of the banks and the accumulator
 =================  ===========================================================
 
 A log entry (``LOG_LLR``) is made for a wrong length, a wrong TKEEP, an
@@ -1097,72 +1119,93 @@ close     a close in mid-candidate, with the rest of the batch dropped
 queue     a bound batch closed before its turn, a full outcome queue
 rate      64 candidates of each level at full rate while four engines load
           back to back, first from the same bank and then from the other
-bit flip  single and double flips through the macro backdoor in both
-          halves of a bank, with the error beats predicted from the model's
-          rate-matching index, and in a staging half during an AL 16 sum
+level     five batches whose levels fall and rise from one candidate to the
+order     next (16, 1, 16, 2, 8, 1; 16, 1, 1, 1, 16, 2, 8, 1; 16 then eleven
+          of 1; 8, 1, 4, 1, 2, 1, 16, 16, 1, 1, 2, 4; random) at full rate
+          while four engines load from the bank being filled
+bit flip  in each bank, single flips in one word of every sub-bank and
+          double flips in another, with the error beats predicted from the
+          model's rate-matching index, then flips in the accumulator during
+          an AL 16 sum
 latency   one load alone at each N, then four sibling loads one cycle apart
+four      four loads of four AL 8 and AL 16 candidates of one bank (A = 140,
+loads     N = 512), asked in consecutive cycles and in one cycle, with the
+          bank idle and in 27 rounds while AL 2 and AL 4 candidates fill it
 reset     reset in mid-stream and mid-load, TREADY low through the scrub, a
           beat taken in the first cycle after it, a sequence restart
 ========  ====================================================================
 
+The rate and level order phases fail unless every batch takes exactly one
+beat a cycle from its first beat to its last. The rate, level order and four
+loads phases fail if any load takes more than LOAD_BOUND (46) cycles from
+request to last beat.
+
 ======================================  ========================================
 result                                  value
 ======================================  ========================================
-ingest at every level, engines loading  0.999 to 1.000 beats a cycle
-the bank being filled
-ingest at every level, engines loading  0.999 to 1.000 beats a cycle
-the other bank
-loads that end during a same-bank       120, 142, 143, 149 and 128 cycles
+ingest at every level and in every      1.000 beats a cycle
+level order, engines loading the bank
+being filled or the other bank
+loads that end during a same-bank       36.6, 36.0, 36.3, 39.4 and 38.1 cycles
 ingest, request to last beat, average   at AL 1, 2, 4, 8 and 16
-load alone, request to last beat        40 cycles at every N
-four sibling loads one cycle apart      40 cycles at most
+load alone, request to last beat        37 cycles at N = 512, 34 at N = 128
+                                        and 256
+four sibling loads one cycle apart      37 cycles at most
+four loads of four candidates of one    37 cycles at most asked in
+bank, bank idle                         consecutive cycles, 40 in one cycle
+the same while the bank fills, 27       42 cycles at most asked in consecutive
+rounds                                  cycles, 43 in one cycle
+longest load of the rate phase          44 cycles (N = 512)
+longest load of the level order phase   43 cycles
 ======================================  ========================================
 
-Before the banks were split, the drain and the loads took turns on a
-one-port bank, and ingest from the bank being filled fell to 0.52 beats a
-cycle at AL 1 to 4 and 0.854 at AL 8. The loads that ended during those
-ingests took 149, 185, 177, 218 and 162 cycles on average at AL 1 to 16.
-Both sets of figures come from the same test, so the loads are still slowed
-by the drain but no longer slow it. A load waits for its turn among the four
-engines and for a clashing write, which explains most of the gap to the
-load-alone figure. The load-alone time is the request cycle, the four-cycle
-wait for siblings, 32 sub-block cycles and three pipeline cycles. Siblings
-that ask one cycle apart all start when the last of them has asked, so they
-end together and the later ones take 39, 38 and 37 cycles from their own
-requests. The test reports the longest.
+Seeds 1 to 12 pass, and the longest load of any of them is 44 cycles.
+Before the sub-banks, loads took turns on one read a bank a cycle and waited
+four cycles to gather siblings, and loads that ended during a same-bank ingest
+took 120 to 149 cycles on average. A load alone took 40 cycles. The staging
+accumulator had two halves that drained after each candidate, so a falling
+level order stalled ingest for up to 25 cycles, and every batch change cost
+one cycle of the stream (0.999 beats a cycle at AL 2 and 4). The load-alone
+time is the request cycle, 32 sub-block cycles and four pipeline cycles. At
+N = 128 and 256 the punctured sub-blocks at the start of the walk need no
+read, so the first beats leave earlier.
 
 Synthesis
 ~~~~~~~~~
 
 ``make synth DESIGN=fth_llr`` (ASAP7, 384 MHz, before placement, reset paths
-left to the placed design) gives these figures. The register-to-register
-figures come from a further report on the same netlist.
+left to the placed design) gives these figures.
 
 ==================================  ======================================
 result                              value
 ==================================  ======================================
-standard cells                      37,913
-macros                              16 fakeram7_256x256 (banks) and 6
-                                    fakeregfile_32x46 (staging)
-area                                50,278.5 um2, 4,977.6 in cells
-largest inferred memory             32 x 5 bits, every one under 4,096
-worst setup slack, slow corner      +1.139 ns, no failing endpoint
-worst path                          ``i_load_req[54]`` to
-                                    ``u_load.chunk_r[63]``, 21 cells
-worst register to register          +1.293 ns, a load slot state through
-                                    the bank grant and SECDED encode to
-                                    a bank write data pin
-bank read to load rotate register   +1.361 ns
+standard cells                      81,134
+macros                              16 fakeram7_256x256 (sub-banks) and 3
+                                    fakeregfile_32x46 (accumulator)
+area                                55,140.1 um2, 10,145.7 in cells
+worst setup slack, slow corner      +0.356 ns, no failing endpoint, none
+                                    under 0.3 ns
+worst path                          ``u_load.slot_word_r`` through the
+                                    read choice of the four ports to
+                                    ``u_load.rd_addr_r``, 42 cells
+run time                            13 min 24 s
 ==================================  ======================================
 
-The split costs macro area. The unit had 8 fakeram7_2048x39 macros and
-31,534 um2 before. The banks took about 27,100 um2 of macros and now take
-44,700 um2, so fth_top grows by about 17,600 um2 (3 %) and by 8 macros. A
-half of 1,024 words would leave half of each fakeram7_2048x39 empty (16 macros, 54,200 um2). fakeram7_256x256 pads the 137-bit code word
-to 256 bits but needs only four macros a half. Narrower macros waste less,
-at the price of many more instances: fakeram7_256x32 would take about
-28,100 um2 in 80 macros, and fakeram_256x64 about 33,700 um2 in 48. We kept
-the macro count low for placement. The choice is a parameter
+Before the sub-banks and the single accumulator the unit had 37,913 cells,
+16 fakeram7_256x256 and 6 fakeregfile_32x46 macros and 50,278.5 um2
+(4,977.6 in cells). The macro area falls by the three register files, and
+the cell area doubles. Most of the new cells are the SECDED decoder of each
+of the 16 sub-banks, where the halves had four, and the windows of the four
+load ports (eight words each, with their selects and rotators). A first
+version chose the reads in the cycle of the read, and its chain of four
+choices drove the sub-bank pins. It failed setup at the slow corner by
+9.419 ns on 184 endpoints (95,422 cells), which is why reads are now chosen
+a cycle ahead.
+
+Each sub-bank of 256 words is one fakeram7_256x256, which pads the 137-bit
+code word to 256 bits. Narrower macros waste less at the price of more
+instances: fakeram7_256x32 would take five macros a sub-bank (80 in all).
+We kept the macro count low for placement. The choice is a parameter
 (``BANK_MACRO``) and the file lists of ``syn/config.mk``.
 
 fth_csr

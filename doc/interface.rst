@@ -512,8 +512,10 @@ index without TLAST ends the earlier candidate as malformed. CNT_LLR_DROP
 counts every beat that is not stored, and CNT_LLR_ERR every candidate that
 gets HYP_LLR_ERROR or is logged.
 
-Ingest sustains one beat per cycle at every aggregation level while engines
-load.
+Ingest sustains one beat per cycle while engines load, at every aggregation
+level and in any order of levels within a batch. The first beat of the next
+batch follows the last beat of a batch without a gap when the next batch is
+already bound.
 
 Encode jobs
 ~~~~~~~~~~~

@@ -801,7 +801,7 @@ class tb_llr_tests;
       rounds++;
     end
     $display(
-        "tb_llr: four loads of four candidates of one bank, request to last beat: %0d cycles at most asked in consecutive cycles, %0d in one cycle; while the bank fills (%0d rounds): %0d and %0d",
+        "tb_llr: four loads of four candidates of one bank, request to last beat: %0d cycles at most asked in consecutive cycles, %0d in one cycle; while the bank fills (%0d rounds): %0d in consecutive cycles, %0d in one cycle",
         idle_worst[0], idle_worst[1], rounds, busy_worst[1], busy_worst[0]);
     board.check(idle_worst[0] <= LOAD_BOUND && idle_worst[1] <= LOAD_BOUND, $sformatf(
                 "four loads: %0d and %0d cycles with the bank idle, bound %0d",
