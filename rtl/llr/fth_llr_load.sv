@@ -43,9 +43,15 @@ module fth_llr_load
   fth_load_ctx_t [    PORTS-1:0]                                 ctx_r;
   logic          [    PORTS-1:0][SUBBLOCK_W-1:0]                 head_r;
   logic          [    PORTS-1:0][    TAIL_W-1:0]                 tail_r;
+  logic          [    PORTS-1:0]                                 issue_r;
+  logic          [    PORTS-1:0][    WORD_W-1:0]                 issue_word_r;
   logic          [    PORTS-1:0]                                 got_r;
   logic          [    PORTS-1:0][    WORD_W-1:0]                 got_word_r;
   logic          [   PORT_W-1:0]                                 turn_r;
+
+  // Sub-bank reads of the next cycle
+  logic          [NUM_BANKS-1:0][ SUB_BANKS-1:0]                 rd_valid_r;
+  logic          [NUM_BANKS-1:0][ SUB_BANKS-1:0][SUB_ADDR_W-1:0] rd_addr_r;
 
   // Look-ahead window, chunk s in slot s mod WINDOW
   logic          [    PORTS-1:0][    WINDOW-1:0]                 slot_valid_r;
@@ -70,10 +76,6 @@ module fth_llr_load
   logic          [    PORTS-1:0][    WINDOW-1:0][ SUB_BANKS-1:0] offer_sub;
   logic          [    PORTS-1:0]                                 grant;
   logic          [    PORTS-1:0][    WORD_W-1:0]                 grant_word;
-  logic          [    PORTS-1:0]                                 issue_r;
-  logic          [    PORTS-1:0][    WORD_W-1:0]                 issue_word_r;
-  logic          [NUM_BANKS-1:0][ SUB_BANKS-1:0]                 rd_valid_r;
-  logic          [NUM_BANKS-1:0][ SUB_BANKS-1:0][SUB_ADDR_W-1:0] rd_addr_r;
   fth_llr_word_t [    PORTS-1:0]                                 got_data;
   logic          [    PORTS-1:0]                                 got_err;
   logic          [    PORTS-1:0]                                 consume;
