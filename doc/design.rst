@@ -1164,8 +1164,11 @@ Before the sub-banks, loads took turns on one read a bank a cycle and waited
 four cycles to gather siblings, and loads that ended during a same-bank ingest
 took 120 to 149 cycles on average. A load alone took 40 cycles. The staging
 accumulator had two halves that drained after each candidate, so a falling
-level order stalled ingest for up to 25 cycles, and every batch change cost
-one cycle of the stream (0.999 beats a cycle at AL 2 and 4). The load-alone
+level order stalled ingest, and every batch change cost one cycle of the
+stream (0.999 beats a cycle at AL 2 and 4). The present testbench, run with
+``make test-llr`` on a copy of that RTL, failed 19 checks: four loads of one
+bank took up to 136 cycles with the bank idle and 220 while it filled, and
+the level order batches went at 0.82 to 0.89 beats a cycle. The load-alone
 time is the request cycle, 32 sub-block cycles and four pipeline cycles. At
 N = 128 and 256 the punctured sub-blocks at the start of the walk need no
 read, so the first beats leave earlier.
