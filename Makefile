@@ -261,12 +261,14 @@ synth:
 	bash syn/synth.sh $(BUILD)/synth $(DESIGN)
 
 # FORMAL: SEARCH SIDE
-# Job accounting of fth_srch at the search proof size of fth_pkg
-# (FTH_SRCH_PROOF_SIZE). The sby tasks run first, then the same checker runs
-# as SVA in tb_srch_job. The index selects in fth_srch are wider than the
-# reduced hypothesis and candidate arrays, so WIDTHTRUNC is waived for this
-# build alone.
-FORMAL_SRCH_TASKS := intake record complete engine cover
+# Job accounting of fth_srch. The sby tasks run first, then the same checker
+# runs as SVA in tb_srch_job. intake, groups and cover take the search proof
+# size of fth_pkg (FTH_SRCH_PROOF_SIZE) with every neighbour free. batch takes
+# one table beat (FTH_SRCH_PROOF_BEAT), one engine and one batch at a time, so
+# that its depth holds a whole batch. The index selects in fth_srch are wider
+# than the reduced hypothesis and candidate arrays, so WIDTHTRUNC is waived
+# for this build alone.
+FORMAL_SRCH_TASKS := intake groups batch cover
 FORMAL_SRCH_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv rtl/pkg/fth_if_pkg.sv \
 	rtl/llr/fth_llr_pkg.sv rtl/srch/fth_srch_pkg.sv rtl/top/fth_dma_fifo.sv \
 	rtl/srch/fth_srch_accept.sv rtl/srch/fth_srch_prog.sv rtl/srch/fth_srch_slot.sv \
@@ -274,20 +276,25 @@ FORMAL_SRCH_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv rtl/pkg/fth_if_p
 	rtl/srch/fth_srch_rec.sv rtl/srch/fth_srch_sum.sv rtl/srch/fth_srch.sv \
 	dv/formal/fth_srch_job_check.sv dv/formal/fth_srch_job_env.sv dv/formal/tb_srch_job.sv
 
-.PHONY: formal-srch
+# One sby task t, stopped after limit seconds
+define formal_srch_task
+	dir=$(BUILD)/formal/srch_$$t; rm -rf $$dir; start=$$(date +%s); \
+	timeout $$limit sby -f -d $$dir dv/formal/srch.sby $$t > $$dir.log 2>&1; \
+	took=$$(( $$(date +%s) - start )); \
+	status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
+	if [ "$$status" = PASS ]; then case $$t in *cover) echo "formal: srch_$$t: PASS in $$took s, every cover reached";; \
+	  *) echo "formal: srch_$$t: PASS in $$took s, bounded check to the depth of srch.sby";; esac; \
+	  grep -h "Reached cover" $$dir/logfile.txt | sed 's/.*Reached/  reached/'; \
+	else echo "formal: srch_$$t: FAILED ($${status:-no status}) after $$took s"; \
+	  grep -E "summary|ERROR" $$dir/logfile.txt 2>/dev/null | tail -n 20; fail=1; fi;
+endef
+
+.PHONY: formal-srch formal-srch-batch formal-srch-faults
 formal: formal-srch
 
 formal-srch:
 	@mkdir -p $(BUILD)/formal
-	@fail=0; for t in $(FORMAL_SRCH_TASKS); do \
-	  dir=$(BUILD)/formal/srch_$$t; rm -rf $$dir; \
-	  timeout 300 sby -f -d $$dir dv/formal/srch.sby $$t > $$dir.log 2>&1; \
-	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
-	  if [ "$$status" = PASS ]; then if [ $$t = cover ]; then echo "formal: srch_$$t: PASS, every cover reached"; \
-	    else echo "formal: srch_$$t: PASS, bounded check to the depth of srch.sby"; fi; \
-	  else echo "formal: srch_$$t: FAILED ($${status:-no status})"; \
-	    grep -E "summary|ERROR" $$dir/logfile.txt 2>/dev/null | tail -n 20; fail=1; fi; \
-	done; \
+	@fail=0; limit=300; for t in $(FORMAL_SRCH_TASKS); do $(formal_srch_task) done; \
 	if ! $(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_srch_job \
 	  --timescale 1ns/1ps -Wno-WIDTHTRUNC +define+FTH_SRCH_PROOF_SIZE -CFLAGS -O1 \
 	  --Mdir $(BUILD)/formal/sva_tb_srch_job -o tb_srch_job $(FORMAL_SRCH_SVA) \
@@ -303,6 +310,16 @@ formal-srch:
 	    tail -n 5 $$log; fail=1; fi; \
 	done; \
 	[ $$fail -eq 0 ]
+
+# Outside CI: the four batch statuses of the batch harness, which take about
+# six minutes
+formal-srch-batch:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; limit=900; t=batch_cover; $(formal_srch_task) [ $$fail -eq 0 ]
+
+# Outside CI: every planted fault of dv/formal/srch_faults.tsv on a copy
+formal-srch-faults:
+	bash dv/formal/srch_faults.sh $(BUILD)/srch_faults
 
 # LAYOUT
 # DESIGN names runs of syn/config.mk, taken in turn from synthesis to the

@@ -29,13 +29,20 @@ module fth_srch_job_check
     input logic         i_done_valid,
     input fth_job_ref_t i_done_job,
 
-    input logic          [NUM_ENGINES-1:0]                            i_disp_valid,
-    input logic          [NUM_ENGINES-1:0]                            i_disp_ready,
-    input fth_dispatch_t                                              i_disp,
-    input logic          [NUM_ENGINES-1:0]                            i_requeue_take,
-    input logic          [NUM_ENGINES-1:0]                            i_res_frame,
-    input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0]            i_frame_busy,
-    input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0][HYP_W-1:0] i_frame_hyp,
+    input logic          [NUM_ENGINES-1:0]                             i_disp_valid,
+    input logic          [NUM_ENGINES-1:0]                             i_disp_ready,
+    input fth_dispatch_t                                               i_disp,
+    input logic          [NUM_ENGINES-1:0]                             i_requeue_take,
+    input logic          [NUM_ENGINES-1:0]                             i_res_frame,
+    input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0]             i_frame_busy,
+    input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0][ HYP_W-1:0] i_frame_hyp,
+    input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0][SLOT_W-1:0] i_frame_slot,
+
+    // Hypothesis state of the slots
+    input logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] i_pend,      // neither dispatched nor dropped
+    input logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] i_dropped,   // dropped, record not yet taken
+    input logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] i_drop_hit,  // abort, LLR error or skip this cycle
+    input logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] i_take,      // taken by an engine this cycle
 
     input logic        i_stat_take,
     input fth_status_t i_stat
@@ -141,6 +148,10 @@ module fth_srch_job_check
     return found;
   endfunction
 
+  function automatic logic hyp_bit(input logic [MAX_HYPS-1:0] mask, input logic [HYP_W-1:0] hyp);
+    return (HYPS_W'(hyp) < HYPS_W'(MAX_HYPS)) && mask[hyp[HYP_SEL_W-1:0]];
+  endfunction
+
   function automatic logic [MAX_HYPS-1:0] all_hyps(input logic [HYPS_W-1:0] count);
     logic [MAX_HYPS-1:0] mask;
     for (int h = 0; h < MAX_HYPS; h++) mask[h] = HYPS_W'(h) < count;
@@ -221,6 +232,10 @@ module fth_srch_job_check
   logic stat_idle;
   logic write_order;
   logic done_owed;
+  logic take_kept;
+  logic frame_kept;
+  logic disp_pending;
+  logic stat_slot;  // status of a batch that took a slot
 
   assign tag_free = !i_sjob_take || !open_r[job_tag];
   // Each lookup must name an open batch with that sequence number.
@@ -279,6 +294,33 @@ module fth_srch_job_check
   ) && summary_r[stat_tag] && i_stat.code != JOB_ILLEGAL && i_stat.code != JOB_MEM_ERROR);
   assign stat_written = !i_stat_take || writes_r[stat_tag] == '0;
   assign stat_idle = !i_stat_take || !batch_in_engine(stat_tag);
+  assign stat_slot = i_stat_take && accepted_r[stat_tag];
+
+  // A hypothesis leaves its slot's pending set by exactly one path, so a take
+  // and a drop never meet in one cycle, no frame holds a dropped hypothesis
+  // and a dispatch is offered only for a pending one.
+  always_comb begin
+    take_kept = 1'b1;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if ((i_take[s] & i_drop_hit[s]) != '0) take_kept = 1'b0;
+    end
+  end
+
+  always_comb begin
+    frame_kept = 1'b1;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      for (int f = 0; f < NUM_FRAMES; f++) begin
+        if (i_frame_busy[e][f] && hyp_bit(i_dropped[i_frame_slot[e][f]], i_frame_hyp[e][f]))
+          frame_kept = 1'b0;
+      end
+    end
+  end
+
+  assign disp_pending = !(|i_disp_valid) || (hyp_bit(
+      i_pend[i_disp.slot], i_disp.hyp
+  ) && !hyp_bit(
+      i_dropped[i_disp.slot], i_disp.hyp
+  ));
   assign write_order = (!i_req_take || beats_left_r == '0) && (!i_data_take || beats_left_r != '0);
   assign done_owed = !i_done_valid ||
       (open_r[done_tag] && seq_r[done_tag] == i_done_job.seq && writes_r[done_tag] != '0);
@@ -324,6 +366,12 @@ module fth_srch_job_check
   assert property (@(posedge i_clk) !i_rst_n || record_idle);
   a_status_idle :
   assert property (@(posedge i_clk) !i_rst_n || stat_idle);
+  a_take_kept :
+  assert property (@(posedge i_clk) !i_rst_n || take_kept);
+  a_frame_kept :
+  assert property (@(posedge i_clk) !i_rst_n || frame_kept);
+  a_dispatch_pending :
+  assert property (@(posedge i_clk) !i_rst_n || disp_pending);
 `endif
 `ifdef FTH_SRCH_COVER
   c_failed_status :
@@ -336,6 +384,17 @@ module fth_srch_job_check
   cover property (@(posedge i_clk) i_rst_n && disp_take);
   c_two_accepted :
   cover property (@(posedge i_clk) i_rst_n && i_accept && (open_r & accepted_r) != '0);
+`endif
+`ifdef FTH_SRCH_COVER_BATCH
+  c_batch_done :
+  cover property (@(posedge i_clk) i_rst_n && stat_slot && i_stat.code inside {JOB_OK, JOB_HYP_ERRORS});
+  c_host_abort :
+  cover property (@(posedge i_clk) i_rst_n && stat_slot && i_stat.code == JOB_ABORTED);
+  c_deadline :
+  cover property (@(posedge i_clk) i_rst_n && stat_slot && i_stat.code == JOB_DEADLINE);
+  c_requeue_done :
+  cover property (@(posedge i_clk) i_rst_n && stat_slot && requeued_r[stat_tag] &&
+                  i_stat.code inside {JOB_OK, JOB_HYP_ERRORS});
 `endif
 
 `else
@@ -429,6 +488,23 @@ module fth_srch_job_check
   else
     $error(
         "fth_srch_job_check: status of batch %0d with a hypothesis in an engine", i_stat.seq_tag
+    );
+
+  a_take_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_take |-> take_kept)
+  else $error("fth_srch_job_check: hypothesis dropped in the cycle an engine takes it");
+
+  a_frame_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_frame_busy |-> frame_kept)
+  else $error("fth_srch_job_check: a frame holds a hypothesis that waits for a drop record");
+
+  a_dispatch_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_disp_valid |-> disp_pending)
+  else
+    $error(
+        "fth_srch_job_check: dispatch of hypothesis %0d of slot %0d, which no longer pends",
+        i_disp.hyp,
+        i_disp.slot
     );
 `endif
 

@@ -6,7 +6,8 @@ module fth_srch_job_env
 #(
     parameter int unsigned CMP_HOLDOFF = 2,
     parameter int unsigned NUM_ENGINES = 2,
-    parameter int unsigned WR_QUEUE    = 2   // write dones owed by the write engine
+    parameter int unsigned WR_QUEUE    = 2,  // write dones owed by the write engine
+    parameter int unsigned TAG_W       = 3   // checker entries for open batches
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -416,8 +417,22 @@ module fth_srch_job_env
   end
 
   // CHECKER
+  logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] slot_pend;
+  logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] slot_dropped;
+  logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] slot_drop_hit;
+  logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] slot_take;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_state
+    assign slot_pend[s] = u_srch.g_slot[s].u_slot.pend_r;
+    assign slot_dropped[s] = u_srch.g_slot[s].u_slot.drop_r;
+    assign slot_drop_hit[s] = u_srch.g_slot[s].u_slot.drop_abort |
+        u_srch.g_slot[s].u_slot.drop_event | u_srch.g_slot[s].u_slot.drop_skip;
+    assign slot_take[s] = u_srch.g_slot[s].u_slot.take_mask;
+  end
+
   fth_srch_job_check #(
-      .NUM_ENGINES(NUM_ENGINES)
+      .NUM_ENGINES(NUM_ENGINES),
+      .TAG_W      (TAG_W)
   ) u_check (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -443,6 +458,11 @@ module fth_srch_job_env
       .i_res_frame   (i_res_frame),
       .i_frame_busy  (frame_busy_r),
       .i_frame_hyp   (frame_hyp_r),
+      .i_frame_slot  (frame_slot_r),
+      .i_pend        (slot_pend),
+      .i_dropped     (slot_dropped),
+      .i_drop_hit    (slot_drop_hit),
+      .i_take        (slot_take),
       .i_stat_take   (sstat_valid & i_sstat_ready),
       .i_stat        (sstat)
   );
@@ -519,6 +539,53 @@ module fth_srch_job_env
   assume property (@(posedge i_clk) !i_rst_n || cmp_legal);
   m_engine_legal :
   assume property (@(posedge i_clk) !i_rst_n || engine_legal);
+`ifdef FTH_SRCH_DEEP
+  // The batch tasks take one batch at a time, each a legal table of one
+  // hypothesis, and neighbours that answer at once.
+  m_one_batch :
+  assume property (@(posedge i_clk) !i_rst_n || !i_sjob_valid || u_check.open_r == '0);
+  m_one_hyp :
+  assume property (@(posedge i_clk) !i_rst_n || !i_sjob_valid || (!i_job_axi_err &&
+      i_job_cand_count == 4'd1 && i_job_size_valid == 4'b0001 && i_job_a_pick[0] == 2'd1 &&
+      i_job_rnti_valid == 2'b11 && i_job_rnti_mask[0] == 2'b01 && !i_job_rnti_equal &&
+      !i_job_unaligned));
+  m_one_cand :
+  assume property (@(posedge i_clk) !i_rst_n || !i_scand_valid ||
+      (!i_cand_mem_err && i_cand_sizes[0] == 4'b0001 && i_cand_al[0] == 3'd1));
+  m_eager :
+  assume property (@(posedge i_clk) !i_rst_n || (i_swr_req_ready && i_swr_data_ready &&
+      i_sstat_ready && i_llr_batch_ready && i_cmp_ready && i_log_ready &&
+      i_swr_done_valid == (done_count_r != '0) && i_swr_done_resp == AXI_OKAY));
+`endif
+`ifdef FTH_SRCH_STEER
+  // The batch cover also fixes the choices that no status needs, so that
+  // each step of the search stays small.
+  logic                 steer_legal;
+  logic [NUM_SLOTS-1:0] steer_slot;
+
+  always_comb begin
+    steer_legal = i_engine_en == '1 && i_engine_quar == '0 && !i_cmp_err &&
+        i_cmp_done_valid == cmp_pend_r && (!i_llr_cand_valid || i_llr_cand_status == CAND_OK) &&
+        i_sjob_valid == (u_check.open_r == '0 && beats_owed_r == '0) &&
+        i_scand_valid == (beats_owed_r != '0 && !sjob_take) &&
+        i_llr_cand_valid == (bank_bound_r[0] && !bank_seen_r[0][0] && !bank_ended_r[0]) &&
+        i_llr_cand_slot == '0 && i_llr_cand_index == '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (disp_ready[e] != !(&frame_busy_r[e])) steer_legal = 1'b0;
+      if (res_valid[e] != (|frame_busy_r[e])) steer_legal = 1'b0;
+      if (i_res_code[e] != HYP_CRC_FAIL || i_res_metric[e] != '0) steer_legal = 1'b0;
+    end
+    if (steer_slot != '1) steer_legal = 1'b0;
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_steer
+    assign steer_slot[s] = !u_srch.g_slot[s].u_rank.o_busy &&
+        u_srch.g_slot[s].u_rank.o_count == '0 && u_srch.g_slot[s].u_slot.u_prog.o_compiled == '1;
+  end
+
+  m_steer :
+  assume property (@(posedge i_clk) !i_rst_n || steer_legal);
+`endif
 `else
   m_sjob_legal :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) sjob_legal);

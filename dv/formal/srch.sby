@@ -1,32 +1,30 @@
 [tasks]
 intake
-record
-complete
-engine
+groups
+batch
 cover
-all
+batch_cover
 
 [options]
-~cover: mode bmc
+intake groups batch: mode bmc
 intake: depth 12
-record: depth 14
-complete: depth 14
-engine: depth 14
-all: depth 14
+groups: depth 14
+batch: depth 24
 cover: mode cover
 cover: depth 14
+batch_cover: mode cover
+batch_cover: depth 32
 
 [engines]
-~cover: abc bmc3
-cover: smtbmc yices
+intake groups batch: abc scleanup; scorr; dc2; bmc3
+cover batch_cover: smtbmc yices
 
 [script]
 intake: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
-record: read_slang -D FTH_SRCH_RECORD -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
-complete: read_slang -D FTH_SRCH_COMPLETE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
-engine: read_slang -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
-all: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+groups: read_slang -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 cover: read_slang -D FTH_SRCH_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+batch: read_slang -D FTH_SRCH_DEEP -D FTH_SRCH_INTAKE -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_BEAT -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=1 -G TAG_W=1 -f files.f
+batch_cover: read_slang -D FTH_SRCH_DEEP -D FTH_SRCH_STEER -D FTH_SRCH_COVER_BATCH -D FTH_SRCH_PROOF_BEAT -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=1 -G TAG_W=1 -f files.f
 prep -top fth_srch_job_env
 cutpoint w:u_srch.u_rec.u_dil.o_* w:u_srch.g_slot*.u_rank.o_* w:u_srch.g_slot*.u_slot.u_prog.o_*
 cutpoint w:u_srch.g_slot*.u_slot.cycles_r w:u_srch.u_accept.cycles_r

@@ -262,6 +262,200 @@ module tb_srch_job;
     end
   end
 
+  // DIRECTED RACES
+  // Each case holds the engines until a dispatch waits and then lets the
+  // take land in every cycle around an abort, an LLR error event or a
+  // sibling's detection. Every other port is answered at once.
+  localparam int unsigned RACE_WATCHDOG = 2_000;
+
+  typedef enum int {
+    RACE_ABORT,
+    RACE_LLR,
+    RACE_SKIP
+  } race_e;
+
+  logic d_hold;  // engines take no dispatch
+  int   race_cycles;
+  int   race_take_abort;  // take in the cycle SRCH_ABORT is raised
+  int   race_take_event;  // take while an LLR error drops a hypothesis of its slot
+  int   race_take_detect;  // take in the cycle a detection result is taken
+  int   race_withdrawn;  // offered dispatch withdrawn
+  int   race_skipped;  // record of a skipped sibling
+
+  task automatic drive_auto();
+    sjob_valid      = 1'b0;
+    scand_valid     = 1'b0;
+    swr_req_ready   = u_env.done_count_r < 2'(u_env.WR_QUEUE);
+    swr_data_ready  = 1'b1;
+    swr_done_valid  = u_env.done_count_r != '0;
+    swr_done_resp   = AXI_OKAY;
+    sstat_ready     = 1'b1;
+    log_ready       = 1'b1;
+    llr_batch_ready = 1'b1;
+    llr_cand_valid  = 1'b0;
+    llr_cand_status = CAND_OK;
+    llr_end_valid   = 1'b0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (u_env.bank_bound_r[b] && !u_env.bank_ended_r[b] && (u_env.bank_closed_r[b] ||
+          (u_env.bank_owed[b] & ~u_env.bank_seen_r[b]) == '0)) begin
+        llr_end_valid = 1'b1;
+        llr_end_bank  = BANK_W'(b);
+      end
+    end
+    cmp_ready      = 1'b1;
+    cmp_done_valid = u_env.cmp_pend_r;
+    cmp_err        = 1'b0;
+    cmp_slot       = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (!u_env.res_wait_r[e]) res_valid[e] = 1'b0;
+    end
+    srch_abort = 1'b0;
+    drive_engines();
+  endtask
+
+  task automatic drive_engines();
+    for (int e = 0; e < NUM_ENGINES; e++) disp_ready[e] = !d_hold && !(&u_env.frame_busy_r[e]);
+  endtask
+
+  task automatic race_step();
+    @(posedge clk);
+    #0.5;
+    drive_auto();
+    race_cycles++;
+  endtask
+
+  // Result of the lowest busy frame of the engine, held until taken
+  task automatic race_result(input int engine, input fth_hyp_code_e code);
+    res_frame[engine]   = u_env.frame_busy_r[engine][0] ? 1'b0 : 1'b1;
+    res_valid[engine]   = 1'b1;
+    res_code[engine]    = code;
+    res_requeue[engine] = 1'b0;
+    res_metric[engine]  = '0;
+  endtask
+
+  function automatic logic disp_waits(input int hyp);
+    return u_env.u_srch.u_disp.disp_valid_r && u_env.u_srch.u_disp.live &&
+        u_env.u_srch.u_disp.disp_r.hyp == HYP_W'(hyp);
+  endfunction
+
+  task automatic race_case(input race_e kind, input int offset);
+    reset_block();
+    #0.5;
+    d_hold = 1'b1;
+    drive_auto();
+    race_cycles    = 0;
+
+    // Legal batch of two hypotheses, siblings of candidate 0 for the
+    // detection, otherwise one on each of two candidates
+    job_axi_err    = 1'b0;
+    job_cand_count = (kind == RACE_LLR) ? 4'd2 : 4'd1;
+    job_cand_et    = 1'b1;
+    job_size_valid = (kind == RACE_LLR) ? 4'b0001 : 4'b0011;
+    job_a_pick     = {MAX_SIZES{2'd1}};
+    job_rnti_valid = 2'b11;
+    job_rnti_mask  = {MAX_SIZES{2'b01}};
+    job_rnti_equal = 1'b0;
+    job_deadline   = '0;
+    job_unaligned  = 1'b0;
+    cand_al        = {CANDS_PER_BEAT{3'd1}};
+    cand_sizes     = '0;
+    cand_sizes[0]  = job_size_valid;
+    if (kind == RACE_LLR) cand_sizes[1] = 4'b0001;
+    cand_mem_err = 1'b0;
+
+    sjob_valid   = 1'b1;
+    while (!u_env.sjob_ready) begin
+      race_step();
+      sjob_valid = 1'b1;
+    end
+    race_step();
+    scand_valid = 1'b1;
+    while (!u_env.scand_ready) begin
+      race_step();
+      scand_valid = 1'b1;
+    end
+
+    // Candidate 0 decodes, so hypothesis 0 turns ready and waits for an engine
+    while (!u_env.bank_bound_r[0] && race_cycles < RACE_WATCHDOG) race_step();
+    llr_cand_valid = 1'b1;
+    llr_cand_slot  = '0;
+    llr_cand_index = '0;
+    while (!disp_waits(0) && race_cycles < RACE_WATCHDOG) race_step();
+
+    unique case (kind)
+      RACE_ABORT: begin
+        // The engines open at step 2 and SRCH_ABORT comes at 2 + offset.
+        for (int t = 0; t < 4; t++) begin
+          d_hold = (t != 2);
+          drive_engines();
+          if (t == 2 + offset) srch_abort = 1'b1;
+          race_step();
+        end
+      end
+      RACE_LLR: begin
+        // The engines open at step 2 and the error event of candidate 1
+        // comes at 2 + offset. It drops hypothesis 1 a cycle later.
+        for (int t = 0; t < 5; t++) begin
+          d_hold = (t != 2);
+          drive_engines();
+          if (t == 2 + offset) begin
+            llr_cand_valid  = 1'b1;
+            llr_cand_index  = CAND_W'(1);
+            llr_cand_status = CAND_LLR_ERROR;
+          end
+          race_step();
+        end
+      end
+      default: begin
+        // Hypothesis 0 goes to engine 0 and hypothesis 1 waits behind it.
+        // Hypothesis 0 then detects, and the engines open at the result
+        // plus offset.
+        d_hold = 1'b0;
+        drive_engines();
+        race_step();
+        d_hold = 1'b1;
+        drive_engines();
+        while (!disp_waits(1) && race_cycles < RACE_WATCHDOG) race_step();
+        for (int t = 0; t < 5; t++) begin
+          d_hold = (t < offset);
+          drive_engines();
+          if (t == 0) race_result(0, HYP_DETECTED);
+          race_step();
+        end
+      end
+    endcase
+
+    // Every frame ends, and the batch posts its status
+    d_hold = 1'b0;
+    while (u_env.u_check.open_r != '0 && race_cycles < RACE_WATCHDOG) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (!u_env.res_wait_r[e] && u_env.frame_busy_r[e] != '0) race_result(e, HYP_CRC_FAIL);
+      end
+      race_step();
+    end
+    if (u_env.u_check.open_r != '0) begin
+      $display("FAIL: race case %s at offset %0d posts no status", kind.name(), offset);
+      $fatal(1);
+    end
+  endtask
+
+  // Near races, counted in every cycle
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (u_env.u_srch.disp_take && srch_abort) race_take_abort <= race_take_abort + 1;
+      if (u_env.u_srch.disp_take &&
+          |(u_env.u_srch.g_slot[0].u_slot.drop_event | u_env.u_srch.g_slot[1].u_slot.drop_event))
+        race_take_event <= race_take_event + 1;
+      if (u_env.u_srch.disp_take && |(res_valid & u_env.res_ready) &&
+          u_env.res[0].code == HYP_DETECTED && res_valid[0] && u_env.res_ready[0])
+        race_take_detect <= race_take_detect + 1;
+      if (u_env.u_srch.u_disp.disp_valid_r && !u_env.u_srch.u_disp.live)
+        race_withdrawn <= race_withdrawn + 1;
+      if (u_env.u_check.record_take && u_env.u_srch.u_rec.code_r == HYP_SKIPPED)
+        race_skipped <= race_skipped + 1;
+    end
+  end
+
   task automatic reset_block();
     rst_n = 1'b0;
     {sjob_valid, scand_valid, swr_req_ready, swr_data_ready, swr_done_valid} = '0;
@@ -286,6 +480,19 @@ module tb_srch_job;
     res_requeue = '0;
     res_metric  = '0;
     res_frame   = '0;
+    d_hold      = 1'b0;
+    for (int offset = -1; offset <= 1; offset++) race_case(RACE_ABORT, offset);
+    for (int offset = -2; offset <= 1; offset++) race_case(RACE_LLR, offset);
+    for (int offset = 0; offset <= 3; offset++) race_case(RACE_SKIP, offset);
+    $display(
+        "tb_srch_job: races: %0d takes beside SRCH_ABORT, %0d beside an LLR error drop, %0d beside a detection, %0d offers withdrawn, %0d siblings skipped",
+        race_take_abort, race_take_event, race_take_detect, race_withdrawn, race_skipped);
+    if (race_take_abort == 0 || race_take_event == 0 || race_take_detect == 0 ||
+        race_withdrawn == 0 || race_skipped == 0) begin
+      $display("FAIL: a directed race was not reached");
+      $fatal(1);
+    end
+
     draw_header();
     draw_table();
     draw_regime();

@@ -57,6 +57,10 @@ package fth_pkg;
   // and log entries keep their formats.
   localparam int unsigned MAX_CANDS = 16;
   localparam int unsigned MAX_HYPS = 2;
+`elsif FTH_SRCH_PROOF_BEAT
+  // The whole-batch checks take one table beat (8 candidates).
+  localparam int unsigned MAX_CANDS = 8;
+  localparam int unsigned MAX_HYPS = 2;
 `else
   localparam int unsigned MAX_CANDS = 64;
   localparam int unsigned MAX_HYPS = 64;
