@@ -1,12 +1,12 @@
 [tasks]
-intake
-groups
-batch
-cover
-batch_cover
+intake: bounded
+groups: bounded
+batch: bounded
+cover: reach
+batch_cover: reach
 
 [options]
-intake groups batch: mode bmc
+bounded: mode bmc
 intake: depth 12
 groups: depth 14
 batch: depth 24
@@ -16,14 +16,14 @@ batch_cover: mode cover
 batch_cover: depth 32
 
 [engines]
-intake groups batch: abc scleanup; scorr; dc2; bmc3
-cover batch_cover: smtbmc yices
+bounded: abc scleanup; scorr; dc2; bmc3
+reach: smtbmc yices
 
 [script]
 intake: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 groups: read_slang -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 cover: read_slang -D FTH_SRCH_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
-batch: read_slang -D FTH_SRCH_DEEP -D FTH_SRCH_INTAKE -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_BEAT -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=1 -G TAG_W=1 -f files.f
+batch: read_slang -D FTH_SRCH_DEEP -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_BEAT -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=1 -G TAG_W=1 -f files.f
 batch_cover: read_slang -D FTH_SRCH_DEEP -D FTH_SRCH_STEER -D FTH_SRCH_COVER_BATCH -D FTH_SRCH_PROOF_BEAT -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=1 -G TAG_W=1 -f files.f
 prep -top fth_srch_job_env
 cutpoint w:u_srch.u_rec.u_dil.o_* w:u_srch.g_slot*.u_rank.o_* w:u_srch.g_slot*.u_slot.u_prog.o_*

@@ -31,7 +31,7 @@ for row in open(table):
     open(f"{copy}/{path}", "w").write(text.replace(old, new))
 PY
 
-  timeout "$limit" make -C "$copy" --no-print-directory formal-srch BUILD=build JOBS=2 > "$copy/formal.log" 2>&1
+  timeout "$limit" make -C "$copy" --no-print-directory formal-srch BUILD=build JOBS=${FAULT_JOBS:-2} > "$copy/formal.log" 2>&1
   rc=$?
   [ $rc -eq 124 ] && echo "$id: make formal-srch timed out"
 
