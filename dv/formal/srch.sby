@@ -9,7 +9,7 @@ batch_cover: reach
 bounded: mode bmc
 intake: depth 12
 groups: depth 14
-batch: depth 24
+batch: depth 26
 cover: mode cover
 cover: depth 14
 batch_cover: mode cover
