@@ -36,16 +36,19 @@ PY
   [ $rc -eq 124 ] && echo "$id: make formal-srch timed out"
 
   # First failure of each task and of each testbench run
-  for dir in "$copy"/build/formal/srch_*/; do
-    task=$(basename "$dir")
+  for t in intake groups batch cover; do
+    dir="$copy/build/formal/srch_$t"
     status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
-    what=$(grep -ohE "(Assert failed in [^:]*: |failed assertion [^ ]*\.)[a-z_]+|BMC failed!|asserted in frame [0-9]+|failed at step [0-9]+|step [0-9]+" "$dir/logfile.txt" 2>/dev/null |
-      grep -oE "a_[a-z_]+|frame [0-9]+|step [0-9]+" | sort -u | tr '\n' ' ')
-    echo "$id: $task ${status:-none} $what"
+    what=$(grep -oE "failed assertion [^ ]* at [^ ]* step [0-9]+" "$dir/logfile.txt" 2>/dev/null |
+      sed -E 's/failed assertion .*\.\\?u_check\.([a-z_]+) at .* step ([0-9]+)/\1, step \2/; s/failed assertion .*\.([a-z_]+) at .* step ([0-9]+)/\1, step \2/' |
+      tr '\n' ' ')
+    echo "$id: srch_$t ${status:-none} $what"
   done
-  for log in "$copy"/build/formal/tb_srch_job_*.log; do
-    [ -f "$log" ] || continue
-    first=$(grep -m 1 -oE "(a_[a-z_]+|FAIL[^%]*)" <(grep -E "%Error|^FAIL" "$log"))
-    echo "$id: $(basename "$log" .log) ${first:-passed}"
+  for run in 1 2; do
+    log="$copy/build/formal/tb_srch_job_$run.log"
+    if [ ! -f "$log" ]; then echo "$id: tb_srch_job seed $run not run"; continue; fi
+    first=$(grep -m 1 -E "%Error: .*Assertion failed|^FAIL" "$log" | grep -oE "\.a_[a-z_]+|FAIL.*" | head -n 1 | sed "s/^\.//")
+    if grep -qx PASS "$log" && [ -z "$first" ]; then first=passed; fi
+    echo "$id: tb_srch_job seed $run ${first:-failed}"
   done
 done

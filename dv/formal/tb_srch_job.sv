@@ -271,7 +271,8 @@ module tb_srch_job;
   typedef enum int {
     RACE_ABORT,
     RACE_LLR,
-    RACE_SKIP
+    RACE_SKIP,
+    RACE_PICK
   } race_e;
 
   logic d_hold;  // engines take no dispatch
@@ -281,6 +282,7 @@ module tb_srch_job;
   int   race_take_detect;  // take in the cycle a detection result is taken
   int   race_withdrawn;  // offered dispatch withdrawn
   int   race_skipped;  // record of a skipped sibling
+  int   race_skip_stage;  // dispatch waiting in the cycle a skip drops its slot's hypotheses
 
   task automatic drive_auto();
     sjob_valid      = 1'b0;
@@ -338,19 +340,11 @@ module tb_srch_job;
         u_env.u_srch.u_disp.disp_r.hyp == HYP_W'(hyp);
   endfunction
 
-  task automatic race_case(input race_e kind, input int offset);
-    reset_block();
-    #0.5;
-    d_hold = 1'b1;
-    drive_auto();
-    race_cycles    = 0;
-
-    // Legal batch of two hypotheses, siblings of candidate 0 for the
-    // detection, otherwise one on each of two candidates
+  task automatic race_header(input logic [3:0] cand_count, input logic [MAX_SIZES-1:0] sizes);
     job_axi_err    = 1'b0;
-    job_cand_count = (kind == RACE_LLR) ? 4'd2 : 4'd1;
+    job_cand_count = cand_count;
     job_cand_et    = 1'b1;
-    job_size_valid = (kind == RACE_LLR) ? 4'b0001 : 4'b0011;
+    job_size_valid = sizes;
     job_a_pick     = {MAX_SIZES{2'd1}};
     job_rnti_valid = 2'b11;
     job_rnti_mask  = {MAX_SIZES{2'b01}};
@@ -359,8 +353,8 @@ module tb_srch_job;
     job_unaligned  = 1'b0;
     cand_al        = {CANDS_PER_BEAT{3'd1}};
     cand_sizes     = '0;
-    cand_sizes[0]  = job_size_valid;
-    if (kind == RACE_LLR) cand_sizes[1] = 4'b0001;
+    cand_sizes[0]  = sizes;
+    if (cand_count == 4'd2) cand_sizes[1] = sizes;
     cand_mem_err = 1'b0;
 
     sjob_valid   = 1'b1;
@@ -374,12 +368,83 @@ module tb_srch_job;
       race_step();
       scand_valid = 1'b1;
     end
+  endtask
 
-    // Candidate 0 decodes, so hypothesis 0 turns ready and waits for an engine
-    while (!u_env.bank_bound_r[0] && race_cycles < RACE_WATCHDOG) race_step();
-    llr_cand_valid = 1'b1;
-    llr_cand_slot  = '0;
-    llr_cand_index = '0;
+  // Candidate 0 of the batch in the slot decodes
+  task automatic race_decode(input int slot);
+    while (!u_env.bank_bound_r[slot] && race_cycles < RACE_WATCHDOG) race_step();
+    llr_cand_valid  = 1'b1;
+    llr_cand_slot   = SLOT_W'(slot);
+    llr_cand_index  = '0;
+    llr_cand_status = CAND_OK;
+  endtask
+
+  // Every frame ends, and every batch posts its status
+  task automatic race_finish(input race_e kind, input int offset);
+    d_hold = 1'b0;
+    drive_engines();
+    while (u_env.u_check.open_r != '0 && race_cycles < RACE_WATCHDOG) begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (!u_env.res_wait_r[e] && u_env.frame_busy_r[e] != '0) race_result(e, HYP_CRC_FAIL);
+      end
+      race_step();
+    end
+    if (u_env.u_check.open_r != '0) begin
+      $display("FAIL: race case %s at offset %0d posts no status", kind.name(), offset);
+      $fatal(1);
+    end
+  endtask
+
+  // Engine 1 is off and engine 0 holds a hypothesis of another batch, so
+  // the second sibling stays in the pick stage while no frame is free. The
+  // detection of the first sibling frees its frame, and the second one moves
+  // to the dispatch stage in the cycle before its skip reaches the pending
+  // mask.
+  task automatic race_pick();
+    reset_block();
+    #0.5;
+    d_hold    = 1'b1;
+    engine_en = 2'b01;
+    drive_auto();
+    race_cycles = 0;
+
+    race_header(4'd1, 4'b0001);
+    race_decode(0);
+    while (!disp_waits(0) && race_cycles < RACE_WATCHDOG) race_step();
+    d_hold = 1'b0;
+    drive_engines();
+    race_step();
+    d_hold = 1'b1;
+    drive_engines();
+
+    race_header(4'd1, 4'b0011);
+    race_decode(1);
+    while (!disp_waits(0) && race_cycles < RACE_WATCHDOG) race_step();
+    d_hold = 1'b0;
+    drive_engines();
+    race_step();
+    while (!u_env.u_srch.u_disp.pick_valid_r && race_cycles < RACE_WATCHDOG) race_step();
+    race_result(0, HYP_DETECTED);
+    res_frame[0] = 1'b1;
+    for (int t = 0; t < 5; t++) race_step();
+
+    race_finish(RACE_PICK, 0);
+    engine_en = '1;
+  endtask
+
+  task automatic race_case(input race_e kind, input int offset);
+    reset_block();
+    #0.5;
+    d_hold = 1'b1;
+    drive_auto();
+    race_cycles = 0;
+
+    // Legal batch of two hypotheses, siblings of candidate 0 for the
+    // detection, otherwise one on each of two candidates. Candidate 0
+    // decodes, so hypothesis 0 turns ready and waits for an engine.
+    if (kind == RACE_LLR) race_header(4'd2, 4'b0001);
+    else race_header(4'd1, 4'b0011);
+    race_decode(0);
     while (!disp_waits(0) && race_cycles < RACE_WATCHDOG) race_step();
 
     unique case (kind)
@@ -425,18 +490,7 @@ module tb_srch_job;
       end
     endcase
 
-    // Every frame ends, and the batch posts its status
-    d_hold = 1'b0;
-    while (u_env.u_check.open_r != '0 && race_cycles < RACE_WATCHDOG) begin
-      for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (!u_env.res_wait_r[e] && u_env.frame_busy_r[e] != '0) race_result(e, HYP_CRC_FAIL);
-      end
-      race_step();
-    end
-    if (u_env.u_check.open_r != '0) begin
-      $display("FAIL: race case %s at offset %0d posts no status", kind.name(), offset);
-      $fatal(1);
-    end
+    race_finish(kind, offset);
   endtask
 
   // Near races, counted in every cycle
@@ -453,6 +507,10 @@ module tb_srch_job;
         race_withdrawn <= race_withdrawn + 1;
       if (u_env.u_check.record_take && u_env.u_srch.u_rec.code_r == HYP_SKIPPED)
         race_skipped <= race_skipped + 1;
+      if (u_env.u_srch.u_disp.disp_valid_r &&
+          ((u_env.u_srch.u_disp.disp_r.slot == 1'b0 && u_env.u_srch.g_slot[0].u_slot.skip_valid_r) ||
+           (u_env.u_srch.u_disp.disp_r.slot == 1'b1 && u_env.u_srch.g_slot[1].u_slot.skip_valid_r)))
+        race_skip_stage <= race_skip_stage + 1;
     end
   end
 
@@ -484,11 +542,13 @@ module tb_srch_job;
     for (int offset = -1; offset <= 1; offset++) race_case(RACE_ABORT, offset);
     for (int offset = -2; offset <= 1; offset++) race_case(RACE_LLR, offset);
     for (int offset = 0; offset <= 3; offset++) race_case(RACE_SKIP, offset);
+    race_pick();
     $display(
-        "tb_srch_job: races: %0d takes beside SRCH_ABORT, %0d beside an LLR error drop, %0d beside a detection, %0d offers withdrawn, %0d siblings skipped",
-        race_take_abort, race_take_event, race_take_detect, race_withdrawn, race_skipped);
+        "tb_srch_job: races: %0d takes beside SRCH_ABORT, %0d beside an LLR error drop, %0d beside a detection, %0d dispatches waiting at a skip, %0d offers withdrawn, %0d siblings skipped",
+        race_take_abort, race_take_event, race_take_detect, race_skip_stage, race_withdrawn,
+        race_skipped);
     if (race_take_abort == 0 || race_take_event == 0 || race_take_detect == 0 ||
-        race_withdrawn == 0 || race_skipped == 0) begin
+        race_skip_stage == 0 || race_withdrawn == 0 || race_skipped == 0) begin
       $display("FAIL: a directed race was not reached");
       $fatal(1);
     end
