@@ -2221,28 +2221,39 @@ LLR or memory error, is aborted by the host or the deadline, or comes back
 from an engine restart with ``requeue`` set and is dispatched again. The
 slot asks for its summary only when every hypothesis is resolved and then
 posts the status after the last write response. We check this with the same
-properties in a SymbiYosys harness and in a random Verilator testbench.
+properties in two SymbiYosys harnesses and in a random Verilator testbench.
 
-Unlike the two proofs above, the SymbiYosys part is a bounded check, not a
-proof. Its depth (14 steps from reset, 12 for the intake group) reaches the
-first records and dispatches of a batch but no complete legal batch. By our
-count from the RTL, the shortest path to such a status (an abort right after
-expansion) takes about 21 steps.
-The whole lifetime of a batch, requeues and flushes included, is checked
-only by the testbench. PDR (``abc pdr``) ran for up to 12 minutes on the
-intake and record groups without deciding them, so it is not part of
-``make formal``. We did not try k-induction, which would need invariants that
-tie the slot, dispatch and record pipelines to the checker.
+Unlike the two proofs above, the SymbiYosys part is a set of bounded checks,
+not a proof. The free harness leaves every neighbour free and is checked to
+12 steps for the intake group and 14 for the others. That reaches the first
+records and dispatches of a batch but no complete legal batch. The batch
+harness takes one batch at a time, with one hypothesis and one engine, and
+is checked to 26 steps. That holds a complete legal batch decoded by an
+engine, a host abort, a deadline abort and a requeue, but not the end of a
+requeued batch, which takes 31 steps. Two batches in the slots, sibling
+hypotheses and two engines are therefore checked over whole batches only by
+the testbench.
+
+We tried two ways to an unbounded result and neither decided. ``abc pdr``
+ran for up to 12 minutes on the intake and record groups of the free
+harness, and for 8 minutes on the complete group with one batch at a time,
+one engine and one table beat. We did not try k-induction, which would need
+invariants that tie the slot, dispatch, record and summary pipelines and the
+stand-ins to the checker. With ``bmc3`` alone the solver time grows by 1.4
+to 2 times per step, so the batch harness and the signal-correspondence
+pass below are what make 26 steps possible within the limit of a task.
 
 Harness
 ^^^^^^^
 
-``fth_srch_job_env`` contains the real ``fth_srch`` at the search proof size
-set by ``FTH_SRCH_PROOF_SIZE`` in ``fth_pkg``: at most 16 candidates (two
-table beats) and 2 hypotheses per batch. Index widths, record and summary
-formats, the two batch slots, 16 programs per slot and the queues of four
-stay as shipped. The shipped build does not define the macro. Around the
-unit the harness holds stand-ins, each driven by free inputs within the rules
+``fth_srch_job_env`` contains the real ``fth_srch``. The free harness takes
+the search proof size set by ``FTH_SRCH_PROOF_SIZE`` in ``fth_pkg``: at most
+16 candidates (two table beats) and 2 hypotheses per batch. Index widths,
+record and summary formats, the two batch slots, 16 programs per slot and
+the queues of four stay as shipped. The shipped build defines neither this
+macro nor ``FTH_SRCH_PROOF_BEAT`` beside it, which the batch harness takes
+and which limits a batch to one table beat (8 candidates). Around the unit
+the harness holds stand-ins, each driven by free inputs within the rules
 below:
 
 - fth_dma: headers numbered in order (the ring index equals the low sequence
@@ -2254,22 +2265,49 @@ below:
   end event once every candidate has an event or the bank was closed.
 - fth_frz: compiles taken at will and answered once each, with any program
   slot and an error at will.
-- Two engines (``fth_srch`` built with ``NUM_ENGINES`` = 2) of two frames
-  each. A dispatch takes the lowest free frame, and a result names a busy
-  frame, carries any outcome code and may be a requeue. Enables, quarantine
-  and SRCH_ABORT are free.
+- Engines of two frames each, two in the free harness (``fth_srch`` built
+  with ``NUM_ENGINES`` = 2). A dispatch takes the lowest free frame, and a
+  result names a busy frame, carries any outcome code and may be a requeue.
+  Enables, quarantine and SRCH_ABORT are free.
 
 ``fth_srch_job_check`` follows each open batch in one of eight entries found
 by its sequence number: the table's hypothesis count, whether the batch took
 a slot and was bound, the hypotheses recorded, the summary and the writes
 without a response. It also tags every busy engine frame with the batch that
-was dispatched to it.
+was dispatched to it, and it reads four masks of each slot by hierarchical
+name: the pending hypotheses, the dropped ones that wait for their record,
+the drops that an abort, an LLR error event or a skip starts in the cycle,
+and the hypothesis that an engine takes.
+
+The batch harness is built with one engine (``NUM_ENGINES`` = 1) and two
+checker entries (``TAG_W`` = 1), and ``FTH_SRCH_DEEP`` adds these rules:
+
+- a header comes only while no batch is open,
+- every header is legal and its table holds one candidate of one size, so a
+  batch has one hypothesis,
+- the write engine, the status port, the batch port of fth_llr, the compile
+  port and the error log port are always ready, a write response comes in
+  every cycle that one is owed, and no write fails.
+
+Engine results, LLR events and their codes, compile answers and errors,
+SRCH_ABORT, deadlines, enables and quarantine stay free. The batch cover
+(``FTH_SRCH_STEER``) also fixes what no status needs, so that its search
+stays small: headers, table beats and the candidate's ``CAND_OK`` come as
+early as they may, engines take every dispatch and answer HYP_CRC_FAIL in
+the next cycle, compiles succeed at once, every program counts as compiled
+and the ranked lists stay empty. SRCH_ABORT, the deadline and requeues stay
+free. A cover under more rules still shows a path of the batch harness.
 
 In SymbiYosys the deinterleaver, the ranked lists, the program tables and
 the cycle counters of the slots and of the intake are cut points, so their
 outputs take any value in every cycle. This only adds behaviour, so a
 property that holds here holds for the real units, and it lets the deadline
 fire in any cycle. The testbench runs them unchanged.
+
+Before ``bmc3``, ABC runs signal correspondence (``scorr``) on the model. It
+merges registers that are equal in every reachable state, which about halves
+the time per step of the batch task. The pass keeps the model's behaviour
+from reset, so a pass of the check means what it would mean without it.
 
 Properties
 ^^^^^^^^^^
@@ -2278,43 +2316,49 @@ Each property is written twice in the checker, as a clocked assertion of one
 boolean for sby under ``FORMAL`` and otherwise as a concurrent assertion with
 an implication and a message.
 
-=================  ========  ===================================================
-property           group     holds when
-=================  ========  ===================================================
-a_tag_free         intake    no more than eight batches are open
-a_accept_ok        intake    a batch takes a slot only after clean reads and a
-                             table of 1 to 2 hypotheses, once
-a_bind_ok          intake    a batch is bound once, to the bank of its own slot,
-                             while that bank is not bound
-a_write_order      intake    a write request is taken only after the last beat
-                             of the previous write, and no beat without one
-a_done_owed        intake    every write response belongs to an open batch with
-                             a write in flight
-a_status_open      intake    every status names an open batch, with its ring
-                             index, and closes it
-a_status_failed    intake    a batch that took no slot posts JOB_AXI_ERROR,
-                             JOB_MEM_ERROR or JOB_ILLEGAL, in that order of
-                             precedence, and made no write
-a_record_once      record    a record is written only for a hypothesis below
-                             the batch's count, at its own address, before the
-                             summary and at most once
-a_record_form      record    a record is one request of two beats
-a_summary_once     complete  the summary is written once, after every
-                             hypothesis has its record and every record write
-                             its response, with no hypothesis of the batch in
-                             an engine
-a_status_complete  complete  a batch that took a slot posts after its summary
-                             and with every hypothesis recorded
-a_status_written   complete  the status follows the response of every record
-                             and summary write of its batch
-a_dispatch_open    engine    a dispatch is for an open, bound batch whose
-                             summary is not written, to a hypothesis without a
-                             record and in no frame
-a_frame_open       engine    no busy frame holds a hypothesis that has a record
-a_record_idle      engine    no record is written for a hypothesis in a frame
-a_status_idle      engine    no status posts while a frame holds a hypothesis
-                             of its batch
-=================  ========  ===================================================
+==================  ========  ==================================================
+property            group     holds when
+==================  ========  ==================================================
+a_tag_free          intake    no more than eight batches are open
+a_accept_ok         intake    a batch takes a slot only after clean reads and a
+                              table of 1 to 2 hypotheses, once
+a_bind_ok           intake    a batch is bound once, to the bank of its own
+                              slot, while that bank is not bound
+a_write_order       intake    a write request is taken only after the last beat
+                              of the previous write, and no beat without one
+a_done_owed         intake    every write response belongs to an open batch
+                              with a write in flight
+a_status_open       intake    every status names an open batch, with its ring
+                              index, and closes it
+a_status_failed     intake    a batch that took no slot posts JOB_AXI_ERROR,
+                              JOB_MEM_ERROR or JOB_ILLEGAL, in that order of
+                              precedence, and made no write
+a_record_once       record    a record is written only for a hypothesis below
+                              the batch's count, at its own address, before the
+                              summary and at most once
+a_record_form       record    a record is one request of two beats
+a_summary_once      complete  the summary is written once, after every
+                              hypothesis has its record and every record write
+                              its response, with no hypothesis of the batch in
+                              an engine
+a_status_complete   complete  a batch that took a slot posts after its summary
+                              and with every hypothesis recorded
+a_status_written    complete  the status follows the response of every record
+                              and summary write of its batch
+a_dispatch_open     engine    a dispatch is for an open, bound batch whose
+                              summary is not written, to a hypothesis without a
+                              record and in no frame
+a_frame_open        engine    no busy frame holds a hypothesis that has a record
+a_record_idle       engine    no record is written for a hypothesis in a frame
+a_status_idle       engine    no status posts while a frame holds a hypothesis
+                              of its batch
+a_take_kept         engine    no hypothesis meets an abort, LLR error or skip
+                              drop in the cycle an engine takes it
+a_frame_kept        engine    no busy frame holds a hypothesis that its slot
+                              has dropped
+a_dispatch_pending  engine    a dispatch is offered only for a hypothesis that
+                              its slot holds pending and not dropped
+==================  ========  ==================================================
 
 Together, a_status_open, a_status_failed and a_status_complete give at most
 one status per batch, with no record for a failed batch and a record for
@@ -2322,6 +2366,13 @@ every hypothesis of an accepted one. That every open batch does post (the
 "at least one" half) is a liveness property. The testbench checks it by
 stopping new headers and aborts at the end and requiring every batch to
 post within 20,000 cycles.
+
+The last three properties state the guards of ``fth_srch_slot`` and
+``fth_srch_disp`` against a hypothesis that leaves the pending set by two
+paths in one cycle. A take masks the drops of its cycle, and a dispatch is
+withdrawn once its hypothesis stops pending. The properties fail if the
+race occurs at all, whether or not the guard then repairs it, so they catch
+a change that lets the race happen even while the guards still hide it.
 
 Input rules
 ^^^^^^^^^^^
@@ -2341,101 +2392,206 @@ asserts its rule itself, the assertion is named.
   less (``a_result_slot`` in ``fth_srch_rec``), and an engine is ready only
   with a free frame.
 
-Left out of the harness:
+Left out of the harnesses:
 
 - Engine loads are tied off, so a bank is released without waiting for them.
 - A flushed frame is not forced to end. In the testbench the engines end the
   frames of a flushed slot with HYP_ABORTED within a few cycles, as fth_pe
   does within 64.
-- The harness restricts the header fields to A of 12, 40, 140 or 141, two
-  RNTIs, deadlines below 64, up to 15 candidates and an unaligned CAND_ADDR
-  as the only address fault. The legality rules are met and broken, except
-  A below 12, a candidate count above the proof size and an unaligned
-  RESULT_ADDR, which are never offered.
+- The free harness restricts the header fields to A of 12, 40, 140 or 141,
+  two RNTIs, deadlines below 64, up to 15 candidates and an unaligned
+  CAND_ADDR as the only address fault. The legality rules are met and
+  broken, except A below 12, a candidate count above the proof size and an
+  unaligned RESULT_ADDR, which are never offered.
 - At most two hypotheses per batch and two engines are checked, and
   ``CMP_HOLDOFF`` is 2 instead of 64, so a refused compile is retried sooner.
+- The batch harness leaves out everything its rules exclude: a second open
+  batch, failed tables and reads, sibling hypotheses and their skips, a
+  second engine, stalls of the neighbours and failed writes. The intake group
+  is not checked in it.
+- Neither harness reaches the end of a requeued batch within its bounded
+  depth.
 
 Depth and run time
 ^^^^^^^^^^^^^^^^^^
 
-The groups run as bounded checks with ``abc bmc3``: intake to 12 steps,
-record, complete and engine to 14. The solver time about doubles with each
-step beyond 10, so deeper checks do not fit the limit of 300 seconds. In
-``make formal`` the four groups took 38, 24, 28 and 24 seconds and the cover
-task 27 seconds, on a machine that other jobs loaded to about 15, and the
-intake group took 156 seconds under heavier load. The
-cover task (``smtbmc``, 14 steps) reaches a failed batch's status at step 4,
-a batch taking its slot at step 5, a second batch taking a slot while the
-first is open at step 8, the first record at step 10 and the first dispatch
-at step 12. A complete legal batch is not reached at this depth.
+The bounded tasks run ``bmc3`` after ``scorr``, and the cover tasks run
+smtbmc with yices. The CI run (``make formal-srch``) takes the first four
+tasks. ``make formal-srch-batch`` runs the batch cover outside CI, with a
+limit of 900 seconds.
+
+===========  =======  ========================  =====  ========================  ========
+task         harness  groups                    depth  reaches (step)            time
+===========  =======  ========================  =====  ========================  ========
+intake       free     intake                    12                               83-130 s
+groups       free     record, complete, engine  14                               68-87 s
+batch        batch    record, complete, engine  26                               93-192 s
+cover        free     cover points              14     failed status 4, slot     36-42 s
+                                                       taken 5, second slot 8,
+                                                       record 10, dispatch 12
+batch_cover  batch    the four batch statuses   32     JOB_DEADLINE 20,          342 s
+                                                       JOB_ABORTED 20,
+                                                       complete batch 25,
+                                                       requeued batch 31
+===========  =======  ========================  =====  ========================  ========
+
+A bounded depth of N covers steps 0 to N-1 from reset. The batch row's
+steps are those of the batch cover, which runs the same harness under more
+rules.
+
+The times of the CI tasks are the range over the five runs of
+``make formal-srch`` made by ``make formal-srch-faults`` in which every task
+passed (F1, F3, F7, F11, F12). They ran two at a time on a machine that
+other jobs loaded to about 15 on 8 cores, and the four tasks took 323 to
+399 seconds together, more than the five minutes we aim at. In one run of
+``make formal-srch`` alone under a load of 20 to 32 with the memory nearly
+full, the intake task hit its limit of 300 seconds and the check failed.
+Its AIGER export alone took 265 seconds of wall time for 62 seconds of
+processor time. In that run the groups task took 84 seconds, the batch task
+259, and the cover task stalled at step 10 and was stopped at its limit. The tasks of the previous harness took about 140 seconds together
+at a load of 15. The batch cover took 342 seconds in one run of
+``make formal-srch-batch`` beside another solver.
 
 Simulation
 ^^^^^^^^^^
 
-``tb_srch_job`` drives ``fth_srch_job_env`` with the cut points removed for
-200,000 cycles and then drains. Header fields are drawn so that most
-batches break a legality rule or exceed two hypotheses, deadlines come on a
-quarter of the batches, and host aborts, requeues (5 or 25 % of results),
-LLR and memory errors, write errors and compile errors come at rates
-redrawn every 5,000 cycles, with resets at random. The testbench fails if
-no accepted batch, abort, deadline, requeue, flush or LLR error is seen, or
-if a batch still owes its status after the drain.
+``tb_srch_job`` drives ``fth_srch_job_env`` with the cut points removed. It
+first runs twelve directed race cases, each with a reset before it. In the
+first eleven a legal batch of two hypotheses waits with the engines held
+until a dispatch waits, and the engines then open at chosen cycles around a
+drop:
 
-At seed 1 there are 16,546 statuses, 2,849 of them of batches that took a
-slot, with 377 JOB_ABORTED and 404 JOB_DEADLINE. There are 3,596 dispatches,
-3,835 records, 512 requeue results, 854 flushes and 430 LLR or memory error
-events, across 4 resets, and the drain ends after 87 cycles. Every property
-holds, and seeds 2 to 4 pass as well. The run takes under 5 seconds.
+- SRCH_ABORT one cycle before, in and after the cycle of the take,
+- an LLR error event for the other candidate from two cycles before to one
+  cycle after the take, so that its drop falls before, in and after it,
+- a detection of hypothesis 0 with CAND_ET set while its sibling waits in
+  the dispatch stage, with the engines opening in the cycle the result is
+  taken and one to three cycles later.
+
+In the twelfth, engine 1 is off and engine 0 holds a hypothesis of another
+batch, so the second sibling waits in the pick stage with no frame free.
+The detection of the first sibling frees its frame, and the second one
+reaches the dispatch stage in the cycle in which the skip drops it. Each
+case must post its statuses within 2,000 cycles, and the testbench fails
+unless the cases give a take in the cycle of SRCH_ABORT, a take in the cycle
+of an LLR error drop, a take in the cycle a detection is taken, a dispatch
+waiting in the drop cycle of a skip, a withdrawn dispatch and a skipped
+sibling.
+
+A drop of the very hypothesis that an engine takes could not be driven, and
+we believe that it cannot occur. SRCH_ABORT stops dispatch from the next
+cycle, which is the one that starts its drops. A skip stops dispatch in the
+cycle of its drop and the cycle before. A hypothesis is ready only after
+its candidate's CAND_OK, after which fth_llr sends no other event for that
+candidate. A requeued hypothesis whose sibling has detected is dropped in
+the cycle it turns pending, before its program use makes it ready.
+
+A dispatch of a hypothesis that has stopped pending is a real case, because
+the pick is a cycle old. After a skip, the sibling that waited in the
+dispatch stage is withdrawn, picked again in the drop cycle while its
+pending bit still shows, and enters the dispatch stage when it no longer
+pends. The detection cases that open the engines a cycle or more after the
+result reach it, and the pending term of ``live`` in ``fth_srch_disp``
+withdraws that dispatch before it is offered (F7 below). In the twelfth
+case the sibling enters the dispatch stage in the drop cycle itself, while
+it still pends, and the second cycle of the skip's stop withdraws it (F11
+below).
+
+It then runs 200,000 random cycles and drains. Header fields are drawn so
+that most batches break a legality rule or exceed two hypotheses, deadlines
+come on a quarter of the batches, and host aborts, requeues (5 or 25 % of
+results), LLR and memory errors, write errors and compile errors come at
+rates redrawn every 5,000 cycles, with resets at random. The testbench fails
+if no accepted batch, abort, deadline, requeue, flush or LLR error is seen,
+or if a batch still owes its status after the drain.
+
+At seed 1 the race cases give one take beside SRCH_ABORT, one beside an LLR
+error drop and one beside a detection, one dispatch waiting at a skip, 11
+withdrawn dispatches and 4 skipped siblings. The random part gives 17,832 statuses, 3,150 of them of batches
+that took a slot, with 227 JOB_ABORTED and 385 JOB_DEADLINE. There are 4,083
+dispatches, 4,244 records, 448 requeue results, 664 flushes and 441 LLR or
+memory error events, across 2 resets, and no batch is left open for the
+drain. Every property holds, and seed 2 with the stalled error log passes
+as well (``make formal-srch``).
 
 Planted faults
 ^^^^^^^^^^^^^^
 
-We applied each fault below to a copy of the RTL. ``tb_srch_job`` ran at seed
-1, and the column gives its first failure, an RTL assertion where one fires
-before the checker. Run on past the first error, every killed fault also
-fails properties of ``fth_srch_job_check`` except F3, which fails the drain
-instead. The bounded check ran all four groups together to 14 steps (task
-``all``), only for the faults that can show within that depth, and F1 and F2
-to show that it misses them. A bounded check stops at its first failing step.
+``make formal-srch-faults`` applies each fault of
+``dv/formal/srch_faults.tsv`` to a copy of the tree and runs
+``make formal-srch`` there, so every fault meets the four CI tasks and both
+testbench runs. The table gives the first failure of each. A bounded task
+stops at its first failing step, and a testbench run at its first error, an
+RTL assertion where one fires before the checker. F11 to F14 were added to
+show that the three race properties catch a race once it can happen.
 
-===  ===============  ======================================  =======================  ============================
-id   file             fault                                   bounded check            simulation
-===  ===============  ======================================  =======================  ============================
-F1   fth_srch_slot    a hypothesis taken by an engine in the  none in 12 steps         none
-                      cycle it is dropped stays dropped       (stopped at 400 s)
-F2   fth_srch_slot    the status is offered without waiting   none in 12 steps         a_status_open
-                      for the write responses                 (stopped at 400 s)
-F3   fth_srch_slot    a requeued hypothesis is not made       not run                  a_requeue_pending,
-                      pending again                                                    then the drain
-F4   fth_srch_slot    a batch counts as resolved one          a_summary_once, step 10  a_every_record
-                      hypothesis early
-F5   fth_srch_rec     a requeue result is also written as     not run                  a_nothing_running_at_summary
-                      a record
-F6   fth_srch_accept  a legal batch also gets a failed-batch  a_status_complete,       a_status_complete
-                      status                                  step 6
-F7   fth_srch_disp    a dispatch is offered whether or not    not run                  none
+===  ===============  ======================================  ===============================  ==================
+id   file             fault                                   bounded check                    simulation
+===  ===============  ======================================  ===============================  ==================
+F1   fth_srch_slot    a hypothesis taken by an engine in the  none                             none
+                      cycle it is dropped stays dropped
+F2   fth_srch_slot    the status is offered without waiting   a_status_complete, step 18       a_status_written
+                      for the write responses                 (batch)
+F3   fth_srch_slot    a requeued hypothesis is not made       none                             a_requeue_pending
+                      pending again
+F4   fth_srch_slot    a batch counts as resolved one          a_summary_once, step 10          a_every_record
+                      hypothesis early                        (groups, batch)
+F5   fth_srch_rec     a requeue result is also written as a   a_dispatch_open, step 18         a_dispatch_open
+                      record                                  (batch)
+F6   fth_srch_accept  a legal batch also gets a failed-batch  a_status_complete, step 6        a_bind_ok
+                      status                                  (groups), a_bind_ok, step 7
+                                                              (intake), a_record_once,
+                                                              step 10 (batch)
+F7   fth_srch_disp    a dispatch is offered whether or not    none                             a_take_ready
                       its hypothesis still pends
-F8   fth_srch_slot    the status is offered again while the   not run                  a_status_written
-                      slot drains
-F9   fth_srch         a failed-batch status leaves its queue  a_status_failed,         a_no_underflow
+F8   fth_srch_slot    the status is offered again while the   a_status_complete, step 25       a_status_open
+                      slot drains                             (batch)
+F9   fth_srch         a failed-batch status leaves its queue  a_status_failed and              a_no_underflow
                       whether or not it is taken              a_status_open, step 6
-F10  fth_srch_slot    the summary is asked for before the     a_summary_once, step 13  a_summary_once
-                      record responses                        (complete group)
-===  ===============  ======================================  =======================  ============================
+                                                              (intake), a_status_complete,
+                                                              step 8 (groups)
+F10  fth_srch_slot    the summary is asked for before the     a_summary_once, step 13          a_summary_once
+                      record responses                        (groups, batch)
+F11  fth_srch_slot    dispatch resumes in the cycle a         none                             a_take_kept
+                      detection's skip reaches the pending
+                      mask
+F12  fth_srch_slot    F11 and F1 together                     none                             a_take_kept
+F13  fth_srch_disp    a dispatch is offered while its slot    a_take_kept, step 12             a_take_kept
+                      is stopped                              (groups, batch)
+F14  fth_srch_disp    F13 and F7 together                     a_dispatch_pending, step 12      a_take_kept
+                                                              (groups, batch)
+===  ===============  ======================================  ===============================  ==================
 
-F10 survived the first run of both. ``a_summary_once`` then gained the
-condition that every write of the batch has its response, which the design
-notes state ("Slots"), and the fault now fails it in both.
+The edits of F1 to F10 were written anew from their descriptions for this
+run, so each may differ in detail from the fault of the first run. Against
+that run, the batch task now kills F2, F5 and F8, which no bounded check
+reached before, and the directed race cases kill F7. F3 fails no bounded
+property, because a requeued hypothesis that never pends again leaves its
+batch without a status, which only the drain of the testbench sees.
+``a_requeue_pending`` of fth_srch_slot fires first.
 
-F1 and F7 survive, and we believe that they cannot change behaviour, but we
-did not prove them equivalent. Both remove a guard against a hypothesis that
-stops pending in the cycle of its dispatch. A hypothesis stops pending only
-by dispatch, by an abort, by an LLR error event or by a sibling's detection.
-Dispatch is withdrawn while its slot is stopped, which covers the abort and
-the two cycles of a skip, and a hypothesis is ready only after its
-candidate's CAND_OK event, after which fth_llr sends no other event for that
-candidate. A requeued hypothesis is not ready before its compile answers.
+F7 is caught by the detection cases that open the engines late. Run on past
+the first error (``+verilator+error+limit``), seed 1 also fails
+a_dispatch_pending, a_frame_kept, a_record_once and a_summary_once. The
+bounded tasks miss it, because a skip needs two sibling hypotheses and a
+detection, which the free harness reaches only after 14 steps and the batch
+harness never.
 
+F1 survives every check. It removes the mask that keeps a hypothesis taken
+by an engine out of the drops of the same cycle, and a_take_kept, which
+says that such a drop never happens, holds in every task and run.
+Dispatch is stopped in every cycle in which an abort or a skip drops, and a
+ready hypothesis gets no LLR error event, so we believe that F1 cannot
+change behaviour, but we did not prove it. F11
+removes the second cycle of the stop after a skip, and the twelfth race
+case then has a sibling taken in the cycle its skip drops it. Only
+a_take_kept fails, because the mask still keeps the accounting right. F12
+is F11 with F1, and run on past the first error it also fails a_frame_kept,
+a_record_once, a_summary_once and ``a_one_record`` of fth_srch_slot. F13
+lets a dispatch through a stopped slot, so a hypothesis is taken in the
+cycle an abort drops it, and F14 adds F7, so a dropped hypothesis is
+offered as well. Both fail their race property at step 12 in the bounded
+tasks.
 
 Findings
 ^^^^^^^^
