@@ -2448,7 +2448,11 @@ other jobs loaded to about 15 on 8 cores, and the four tasks took 323 to
 full, the intake task hit its limit of 300 seconds and the check failed.
 Its AIGER export alone took 265 seconds of wall time for 62 seconds of
 processor time. In that run the groups task took 84 seconds, the batch task
-259, and the cover task stalled at step 10 and was stopped at its limit. The tasks of the previous harness took about 140 seconds together
+259, and the cover task stalled at step 10 and was stopped at its limit.
+Run again alone at a load of about 24, the intake task passed in 273
+seconds, close to its limit, and the cover task in 27. The search tasks
+therefore do not meet the five minutes on a heavily loaded machine, and
+the intake task can time out there. The tasks of the previous harness took about 140 seconds together
 at a load of 15. The batch cover took 342 seconds in one run of
 ``make formal-srch-batch`` beside another solver.
 
