@@ -11,6 +11,17 @@ FLOW_HOME ?= /opt/orfs/flow
 JOBS ?= 4
 export TMPDIR ?= /tmp
 
+# C++ OF THE VERILATOR BUILDS
+# Object files go through ccache when it is installed. The cache is kept in
+# the build folder, so an empty HOME works, and the mutant copies, which
+# inherit CCACHE_DIR, share it. Verilator's precompiled headers need the
+# sloppiness below, or ccache refuses every file.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # UNIT TESTBENCHES
 # Each dv/tb/<name>/<name>.mk provides the target test-<name>.
 TESTS := mem vectors model model_proof frz llr csr dma srch_model path path_proof crc crc_proof engine engine_proof srch enc rm ras top_main top_reset
@@ -240,7 +251,35 @@ clean:
 	rm -rf $(BUILD)
 
 # CI: the README's test command
-ci: lint elab test-coverage mutants-ci formal
+# The parts run side by side, each into its own log, which is printed when
+# the part ends. The tests with coverage hold the longest chain, the tb_top
+# build and the top-level runs, so the other parts run at a lower priority
+# and take the cores that chain leaves idle. The wall time of every part
+# follows, and the test count stays the last line.
+CI_PARTS := lint elab test-coverage mutants-ci formal
+CI_NICE := 10
+
+ci:
+	@mkdir -p $(BUILD)/ci
+	@rm -f $(BUILD)/ci/*.time
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -O -j$(words $(CI_PARTS)) $(addprefix ci-,$(CI_PARTS)); \
+	status=0; for part in $(CI_PARTS); do \
+	  if [ -f $(BUILD)/ci/$$part.time ]; then read -r rc from to < $(BUILD)/ci/$$part.time; \
+	  else echo "ci: $$part did not finish"; status=1; continue; fi; \
+	  if [ $$rc -eq 0 ]; then echo "ci: $$part passed, $$((to - from)) s from $$((from - start)) s to $$((to - start)) s"; \
+	  else echo "ci: $$part FAILED, $$((to - from)) s from $$((from - start)) s to $$((to - start)) s"; status=1; fi; \
+	done; \
+	echo "ci: took $$(( $$(date +%s) - start )) s"; \
+	count=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/test-coverage.log 2>/dev/null | tail -n 1); \
+	if [ -n "$$count" ]; then echo "$$count"; else echo "ci: the tests gave no count"; status=1; fi; \
+	exit $$status
+
+ci-%:
+	@from=$$(date +%s); \
+	$(if $(filter test-coverage,$*),,nice -n $(CI_NICE)) $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
+	echo "$$? $$from $$(date +%s)" > $(BUILD)/ci/$*.time; \
+	cat $(BUILD)/ci/$*.log
 
 # Every test runs once, in the coverage build, and the test count is repeated
 # after the coverage verdict.
@@ -251,8 +290,9 @@ test-coverage:
 	if [ -n "$$count" ]; then echo "$$count"; else echo "test-coverage: the tests gave no count"; status=1; fi; \
 	exit $$status
 
+# Half as many mutants as cores run at once, because each builds on two.
 mutants-ci:
-	bash dv/mutants/run.sh $(BUILD)/mutants ci
+	MUTANT_JOBS=$${MUTANT_JOBS:-$$(( ($(JOBS) + 1) / 2 ))} bash dv/mutants/run.sh $(BUILD)/mutants ci
 
 # SYNTHESIS
 # DESIGN names units of syn/config.mk to run in turn, otherwise every unit runs.

@@ -12,7 +12,8 @@ COV_TARGET := 90
 # their calls of package functions would mark RTL lines as covered, so their
 # testbenches are built without coverage.
 COV_PLAIN_TOPS := tb_vectors tb_model_dec tb_model_proof tb_srch_model
-# The top-level groups go first to start the long tb_top build at once.
+# The top-level groups go first to start the long tb_top build at once, and
+# that build compiles on every core.
 COV_TESTS := $(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS))
 
 # Line and branch points and the cover points. Toggle coverage is not collected.
@@ -46,7 +47,7 @@ coverage:
 	COVERAGE_VERILATOR="$(VERILATOR)" COVERAGE_FLAGS="$(COV_FLAGS)" COVERAGE_DATA="$(COV_DATA)" \
 	COVERAGE_BIND_tb_top="$(COV_POINTS_TOP)" COVERAGE_BIND_tb_engine="$(COV_POINTS_ENGINE)" \
 	COVERAGE_PLAIN="$(COV_PLAIN_TOPS)" \
-	  $(MAKE) --no-print-directory test BUILD=$(COV_BUILD) JOBS=$(JOBS) \
+	  $(MAKE) --no-print-directory test BUILD=$(COV_BUILD) JOBS=$(JOBS) TOP_BUILD_JOBS=$(JOBS) \
 	  VERILATOR="bash $(abspath dv/coverage/verilate.sh)" \
 	  TESTS="$(COV_TESTS)" | tee $(COV_REPORT)/tests.txt; \
 	status=$$?; \

@@ -50,8 +50,16 @@ export -f run_one prove
 export out root limit
 
 : > "$out/results.txt"
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit kind file line old new test waiver; do
+# The first mutant of each test goes ahead of the others, so that the later
+# builds of that test find its unchanged objects in ccache.
+rows=$(tail -n +2 "$table" | while IFS= read -r row; do
+  unit=$(cut -f2 <<< "$row")
   if [ "$mode" = ci ] && ! grep -qx "$unit" "$units" 2>/dev/null; then continue; fi
+  printf '%s\n' "$row"
+done)
+{ awk -F'\t' '!seen[$8]++' <<< "$rows"; awk -F'\t' 'seen[$8]++' <<< "$rows"; } |
+while IFS=$'\t' read -r id unit kind file line old new test waiver; do
+  [ -n "$id" ] || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test" "${waiver:--}"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'w=$7; [ "$w" = - ] && w=; run_one "$1" "$2" "$3" "$4" "$5" "$6" "$w"' _ >> "$out/results.txt"
 

@@ -9,9 +9,9 @@ CRC_SRCS := $(shell cat $(CRC_RTL_F)) $(CRC_TB)
 
 # Waivers
 # TIMESCALEMOD: the RTL carries no timescale, the testbench takes it from --timescale
-CRC_VFLAGS := --binary --timing --assert -O1 -j 2 --timescale 1ns/1ps \
+CRC_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-crc build-crc test-crc_proof build-crc_proof
 

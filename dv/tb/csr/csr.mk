@@ -9,9 +9,9 @@ CSR_SRCS := $(shell cat $(CSR_RTL_F)) $(CSR_TB)
 
 # No waivers. The RTL carries no timescale, so --timescale sets it for the
 # whole build.
-CSR_VFLAGS := --binary --timing --assert -O1 -j 2 --timescale 1ns/1ps \
+CSR_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-csr build-csr
 

@@ -10,9 +10,9 @@ DMA_SRCS := $(shell cat $(DMA_RTL_F)) $(DMA_TB) $(DMA_INC)
 
 # No waivers. The RTL carries no timescale, so --timescale sets it for the
 # whole build.
-DMA_VFLAGS := --binary --timing --assert -O1 -j 2 --timescale 1ns/1ps \
+DMA_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique +incdir+dv/tb/dma \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-dma build-dma
 

@@ -17,12 +17,12 @@ ENGINE_TB := \
 ENGINE_DEPS := $(ENGINE_TB) $(wildcard dv/model/*.svh dv/tb/engine/*.svh rtl/*.f rtl/*/*.sv rtl/*/*/*.sv)
 
 # Unique X values let +verilator+rand+reset+2 randomize every register at start.
-ENGINE_FLAGS := --binary --timing --assert -O1 -j 2 \
+ENGINE_FLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 \
 	--top-module tb_engine \
 	--timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
 	+incdir+dv/model +incdir+dv/tb/engine \
-	-CFLAGS -O1 \
+	-CFLAGS -O0 \
 	-o ../tb_engine
 
 .PHONY: test-engine build-engine test-engine_proof build-engine_proof

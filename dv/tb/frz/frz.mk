@@ -10,9 +10,9 @@ FRZ_DEPS := $(shell cat $(FRZ_RTL_F) rtl/fth_mem.f rtl/fth_mem_sim.f | grep -v '
 	$(wildcard dv/model/*.svh) $(FRZ_MODEL) $(FRZ_TB) dv/tb/frz/waivers.vlt dv/tb/frz/frz.mk
 
 # Waivers are in dv/tb/frz/waivers.vlt, each with its reason.
-FRZ_VFLAGS := --binary --timing --assert -O1 -j 2 --timescale 1ns/1ps \
+FRZ_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique +incdir+dv/model \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: test-frz build-frz
 

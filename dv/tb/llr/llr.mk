@@ -18,12 +18,12 @@ LLR_DEPS := $(LLR_TB) $(LLR_RTL_F) $(LLR_SIM_F) dv/tb/llr/llr.mk \
 # The build needs no lint waiver. The RTL carries no timescale, so the
 # testbench delays take theirs from --timescale, and unique X values let
 # +verilator+rand+reset+2 randomize every register at start.
-LLR_FLAGS := --binary --timing --assert -O1 -j 2 \
+LLR_FLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 \
 	--top-module tb_llr \
 	--timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
 	+incdir+dv/model +incdir+dv/tb/llr \
-	-CFLAGS -O1 \
+	-CFLAGS -O0 \
 	--Mdir $(LLR_BUILD)/obj \
 	-o ../tb_llr
 

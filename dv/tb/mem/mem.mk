@@ -12,9 +12,9 @@ MEM_SRCS := $(shell cat $(MEM_RTL_F) $(MEM_SIM_F)) $(MEM_TB)
 MEM_TOPS := fth_ram_sp fth_ram_1r1w fth_flop_par
 
 # Flops start from random values, so nothing can lean on a zero start.
-MEM_VFLAGS := --binary --timing --assert -Wall -O1 -j 2 --timescale 1ns/1ps \
+MEM_VFLAGS := --binary --timing --assert -Wall -O1 -j 2 --output-groups 0 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 MEM_RUN_FLAGS := +verilator+seed+$(MEM_SEED) +verilator+rand+reset+2
 
 .PHONY: test-mem build-mem lint-mem

@@ -11,7 +11,7 @@ MODEL_SOURCES := \
 	dv/tb/model/tb_model_dec.sv
 MODEL_DEPS := $(MODEL_SOURCES) $(wildcard dv/model/*.svh dv/tb/model/*.svh)
 
-MODEL_FLAGS := --binary --timing --assert -O1 -j 2 \
+MODEL_FLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 \
 	--top-module tb_model_dec \
 	+incdir+dv/model +incdir+dv/tb/model \
 	-CFLAGS -O1 \
@@ -36,7 +36,7 @@ MODEL_PROOF_BIN := $(MODEL_PROOF_BUILD)/tb_model_proof
 MODEL_PROOF_SOURCES := $(filter-out dv/tb/model/tb_model_dec.sv,$(MODEL_SOURCES)) \
 	dv/tb/model/tb_model_proof.sv
 
-MODEL_PROOF_FLAGS := --binary --timing --assert -O1 -j 2 \
+MODEL_PROOF_FLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 \
 	+define+FTH_PROOF_SIZE \
 	--top-module tb_model_proof \
 	+incdir+dv/model +incdir+dv/tb/model \

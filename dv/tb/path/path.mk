@@ -9,9 +9,9 @@ PATH_SRCS := $(shell cat $(PATH_RTL_F)) $(PATH_TB)
 
 # Waivers
 # TIMESCALEMOD: the RTL carries no timescale, the testbench takes it from --timescale
-PATH_VFLAGS := --binary --timing --assert -O1 -j 2 --timescale 1ns/1ps \
+PATH_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-path build-path test-path_proof build-path_proof
 

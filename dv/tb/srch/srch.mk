@@ -16,12 +16,12 @@ SRCH_DEPS := $(SRCH_TB) $(SRCH_RTL_F) dv/tb/srch/srch.mk dv/tb/srch/waivers.vlt 
 # carries no timescale, so the testbench delays take theirs from
 # --timescale, and unique X values let +verilator+rand+reset+2 randomize
 # every register at start.
-SRCH_FLAGS := --binary --timing --assert -O1 -j 2 \
+SRCH_FLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 \
 	--top-module tb_srch \
 	--timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
 	+incdir+dv/tb/srch \
-	-CFLAGS -O1 \
+	-CFLAGS -O0 \
 	--Mdir $(SRCH_BUILD)/obj \
 	-o ../tb_srch
 

@@ -14,7 +14,8 @@ TOP_PKGS := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv
 
 # Waivers are in dv/tb/top/waivers.vlt. The RTL carries no timescale, so the
 # testbench clock takes its unit from --timescale.
-TOP_VFLAGS := --binary --timing --assert -O1 -j 2 --timescale 1ps/1ps \
+TOP_BUILD_JOBS ?= 2
+TOP_VFLAGS := --binary --timing --assert -O1 -j $(TOP_BUILD_JOBS) --output-groups 0 --timescale 1ps/1ps \
 	--x-assign unique --x-initial unique \
 	+incdir+dv/model +incdir+dv/tb/top \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"

@@ -17,7 +17,7 @@ TB_VECTORS_DEPS := $(TB_VECTORS_SRCS) \
 	$(TB_VECTORS_ROOT)/dv/model/fth_model_enc.svh
 
 # C++ stays at -O1 and never uses -march=native.
-TB_VECTORS_FLAGS := --binary --assert -j 2 -O1 \
+TB_VECTORS_FLAGS := --binary --assert -j 2 --output-groups 0 -O1 \
 	--top-module tb_vectors \
 	-I$(TB_VECTORS_ROOT)/dv/model \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
