@@ -117,9 +117,12 @@ top-prebuild:
 	@$(MAKE) --no-print-directory top-build > $(BUILD)/logs/top-build.log 2>&1 || \
 	  { echo "tb_top build failed, log $(BUILD)/logs/top-build.log"; tail -n 30 $(BUILD)/logs/top-build.log; exit 1; }
 
+# UNIT_NICE lowers the priority of every test but the top-level groups, which
+# make ci sets to keep the tb_top build and runs ahead.
+UNIT_NICE ?= 0
 run-%:
 	@rm -f $(BUILD)/logs/$*.ok
-	@if $(MAKE) --no-print-directory test-$* > $(BUILD)/logs/$*.log 2>&1; \
+	@if $(if $(filter top_%,$*),,nice -n $(UNIT_NICE)) $(MAKE) --no-print-directory test-$* > $(BUILD)/logs/$*.log 2>&1; \
 	then touch $(BUILD)/logs/$*.ok; fi; true
 
 # ELABORATION
@@ -252,10 +255,10 @@ clean:
 
 # CI: the README's test command
 # The parts run side by side, each into its own log, which is printed when
-# the part ends. The tests with coverage hold the longest chain, the tb_top
-# build and the top-level runs, so the other parts run at a lower priority
-# and take the cores that chain leaves idle. The wall time of every part
-# follows, and the test count stays the last line.
+# the part ends. The tb_top build and the top-level runs are the longest
+# chain, so every other part and test runs at a lower priority and takes the
+# cores that this chain leaves idle. The wall time of every part follows, and
+# the test count stays the last line.
 CI_PARTS := lint elab test-coverage mutants-ci formal
 CI_NICE := 10
 
@@ -277,7 +280,8 @@ ci:
 
 ci-%:
 	@from=$$(date +%s); \
-	$(if $(filter test-coverage,$*),,nice -n $(CI_NICE)) $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
+	$(if $(filter test-coverage,$*),,nice -n $(CI_NICE)) $(MAKE) --no-print-directory $* UNIT_NICE=$(CI_NICE) \
+	  > $(BUILD)/ci/$*.log 2>&1; \
 	echo "$$? $$from $$(date +%s)" > $(BUILD)/ci/$*.time; \
 	cat $(BUILD)/ci/$*.log
 

@@ -1429,89 +1429,93 @@ missed in the figures above.
 Run time in CI
 ~~~~~~~~~~~~~~
 
-``make ci`` used to run ``make test`` and ``make coverage`` side by side, so
-every testbench was built and run twice, once plain and once with coverage.
-``.ci/run`` then took 48 minutes and 216 CPU minutes on eight cores, and a
-two-core machine would have come close to the 120-minute limit of a CI run.
-``make test-coverage`` now runs every test once, in the coverage build, and
-the plain build and run of every testbench are gone. No test or check was
-dropped: each test still reports pass or fail, the count of passed and
-failed tests is the last line, and the coverage report, its exclusions and
-its 90 % checks are unchanged.
+``make ci`` runs its five parts (lint, elab, test-coverage, mutants-ci and
+formal) side by side. Each part writes its log to ``build/ci``, and the log
+is printed when the part ends. A line per part then gives its wall time and
+the span in which it ran, then comes the total, and the last line is the
+test count of ``make test-coverage``. The longest chain is in the tests with
+coverage: the ``tb_top`` verilation, its C++ and the ``top_main`` run. The
+other parts therefore run at nice 10, so they take the cores that this chain
+leaves idle and do not slow it down. Every test runs once, in its coverage
+build, as before, and no test, check, mutant, proof or coverage figure was
+dropped.
 
-We measured with ``/usr/bin/time`` on the shared eight-core machine. Other
-jobs kept its load average between 25 and 33 during the coverage run and
-near 15 during the plain run, with its memory nearly full, so wall times are
-several times those of an idle machine. The CPU times are inflated by the
-contention as well, the coverage run's more than the plain run's (a sixth
-of the coverage run's time is system time, against 4 % of the plain run's).
+The C++ of the Verilator builds is set up as follows.
+
+- Verilator compiles every file it writes on its own (``--output-groups
+  0``). By default it merges them into as many files as there are build
+  jobs, so the 331 files (618 MB) of the ``tb_top`` coverage build were
+  compiled as four files on two cores, one of which took 4.3 GB.
+- ``make test-coverage`` compiles ``tb_top`` with ``JOBS`` jobs
+  (``TOP_BUILD_JOBS``, 2 elsewhere).
+- Object files go through ccache when it is installed, and ``.ci/run``
+  installs it. The cache is ``build/ccache``, so an empty HOME works and the
+  mutant copies share it. The first mutant of each test is built ahead of
+  the others, so a later mutant of that test compiles only the files that
+  its fault changed.
+- Unit testbenches whose runs are short compile at -O0, and the others at
+  -O1 with the constructor code at -O0 (the table below). ``tb_top`` stays
+  at -O1.
+- ``make mutants-ci`` runs half as many mutants as there are cores, because
+  each builds on two.
+
+We measured the CPU time (user and system) of each part with
+``/usr/bin/time`` on the shared eight-core machine, one to three parts at a
+time, while a layout and other jobs held its load average between 10 and
+21. Wall times there were two to three times the CPU times, so we give
+none, and the CPU times are somewhat inflated by the contention as well.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 14 14 32
+   :widths: 34 12 12 42
 
    * - part
-     - CPU minutes
-     - wall minutes
+     - CPU s before
+     - CPU s now
      - measured by
-   * - new: the 19 unit-level tests and model self-tests, coverage build
-       (model self-tests built plain)
-     - 54
-     - 95.5
-     - ``make test-coverage JOBS=3``, less about 10 CPU minutes of a
-       ``tb_top`` build that the kernel's out-of-memory killer stopped
-   * - old: the same 19 tests, plain build
-     - 33.6
-     - 26.9
-     - ``make test JOBS=2`` with ``TESTS`` set to those 19 tests
-   * - new: ``tb_top`` coverage build
-     - 49.4
-     - 78.8
-     - ``make top-build`` with the settings of ``make coverage``, the wall
-       time including a wait for a free build slot
-   * - new: the five top-level groups
-     - 9.8
-     - 6.2
-     - ``make coverage JOBS=3`` with ``TESTS`` set to the five groups
-   * - old: plain ``tb_top`` build and top-level groups
-     - not measured
-     - 
-     - 
+   * - lint, 19 builds
+     - 399
+     - 399
+     - the commands of ``make lint``, one build at a time (``fth_top``
+       196 s, ``fth_top`` with one engine 104 s)
+   * - elab, 19 builds
+     - 472
+     - 472
+     - the commands of ``make elab``, one build at a time (``fth_top``
+       267 s, with one engine 105 s)
+   * - formal, 23 sby tasks and four SVA testbenches
+     - 691
+     - 691
+     - ``make formal JOBS=2``, the sby tasks alone 474 s
+   * - ``tb_top`` coverage build
+     - 3,571
+     - @TOPNEW@
+     - ``make top-build`` with the settings of ``make coverage``, before
+       with ``-j 2`` merging into four files
+   * - five top-level groups
+     - @TOPRUNS@
+     - @TOPRUNS@
+     - ``make test-top_<group>`` on that build (``top_main`` 491 s)
+   * - 19 unit tests and model self-tests, coverage build and run
+     - 3,240
+     - @UNITNEW@
+     - each ``make build-<test>`` and ``make test-<test>`` with the
+       settings of ``make coverage``; the figure before is the earlier
+       run of ``make test-coverage JOBS=3``
+   * - 30 mutants, build and run
+     - @MUTOLD@
+     - @MUTNEW@
+     - ``make mutants-ci`` with one mutant at a time
 
-The first run gave 64.3 CPU minutes (10.3 of them system time) over 95.5
-minutes. All 19 tests passed, and the five top-level groups were reported as
-failed because their ``tb_top`` build had been killed. The output showed
-each test's pass or fail line, the coverage report and verdicts, and the
-count (``19 passed, 5 failed``) as the last line. We then built ``tb_top``
-and ran the five groups alone, and all five passed. The report over the data
-of both runs, one run of every test, gives 99.8 % of line points, 98.9 % of
-branch points and 10 of 10 cover points. The new test part of CI therefore
-comes to about 113 CPU minutes.
+@UNITTABLE@
 
-The old arrangement was not measured whole. Its run in a copy of the tree
-ended without a report, and we repeated only its plain unit-level part.
+On ``tb_mem``, a plain build that runs for a second, the build took 300 CPU
+seconds at -O1 merged into two files, 287 s at -O1 unmerged and 131 s at
+-O0, and the run 1.0 s, 0.5 s and 4.0 s. After an unmutated build of
+``tb_mem`` at -O0, the copy with mutant M01 took 34 CPU seconds against
+155 s, with 25 of its 35 compiles found in ccache.
 
-On the unit-level tests the plain part cost 33.6 CPU minutes beside 54 for
-the coverage part, so dropping it saves 38 % of their CPU time. The saving
-of the whole CI run is at least those 33.6 CPU minutes, so the 216 CPU
-minutes of ``.ci/run`` fall to at most 182. The plain ``tb_top`` build and
-the plain top-level runs are saved as well, but we could not measure them.
-With both cores busy, 182 CPU minutes take 91 minutes on two cores. Should
-the plain top level cost 62 % of its coverage counterpart (59 CPU minutes),
-as the unit-level tests do, the saving is about 70 CPU minutes, and CI needs
-about 146 CPU minutes, 73 minutes on two busy cores. Lint, elaboration and
-the proofs run one process at a time, which adds to both figures. These are
-estimates from the
-figures above, not runs: we did not run ``.ci/run`` or ``make ci`` on eight
-or on two cores after the change, so neither the half-hour aim on eight
-cores nor the margin on two cores is shown.
-
-A later ``.ci/run`` of the merged design, in a fresh clone on the same
-eight-core machine, passed in 59 minutes of wall time, 27 of them for the
-tests with coverage (``coverage: tests took 1596 s``). Two synthesis runs
-(the engine and the one-engine fth_top) ran beside it for most of that
-time, so this is not the figure of an idle machine either. Its CPU time was
-not measured.
+@ESTIMATE@
 
 Formal proofs
 -------------
