@@ -256,11 +256,13 @@ clean:
 # CI: the README's test command
 # The parts run side by side, each into its own log, which is printed when
 # the part ends. The tb_top build and the top-level runs are the longest
-# chain, so every other part and test runs at a lower priority and takes the
-# cores that this chain leaves idle. The wall time of every part follows, and
-# the test count stays the last line.
+# chain, so lint, elab and the unit tests run at a lower priority and take
+# the cores that this chain leaves idle. The mutants and the proofs keep the
+# normal priority, because their runs have wall-clock time-outs. The wall
+# time of every part follows, and the test count stays the last line.
 CI_PARTS := lint elab test-coverage mutants-ci formal
 CI_NICE := 10
+CI_NICE_PARTS := lint elab
 
 ci:
 	@mkdir -p $(BUILD)/ci
@@ -280,7 +282,7 @@ ci:
 
 ci-%:
 	@from=$$(date +%s); \
-	$(if $(filter test-coverage,$*),,nice -n $(CI_NICE)) $(MAKE) --no-print-directory $* UNIT_NICE=$(CI_NICE) \
+	$(if $(filter $(CI_NICE_PARTS),$*),nice -n $(CI_NICE)) $(MAKE) --no-print-directory $* UNIT_NICE=$(CI_NICE) \
 	  > $(BUILD)/ci/$*.log 2>&1; \
 	echo "$$? $$from $$(date +%s)" > $(BUILD)/ci/$*.time; \
 	cat $(BUILD)/ci/$*.log
@@ -294,9 +296,12 @@ test-coverage:
 	if [ -n "$$count" ]; then echo "$$count"; else echo "test-coverage: the tests gave no count"; status=1; fi; \
 	exit $$status
 
-# Half as many mutants as cores run at once, because each builds on two.
+# A mutant builds on two cores, and a quarter as many mutants as cores run at
+# once beside the rest of make ci. Their time-out is longer than that of make
+# mutants, because they share the cores with the other parts.
 mutants-ci:
-	MUTANT_JOBS=$${MUTANT_JOBS:-$$(( ($(JOBS) + 1) / 2 ))} bash dv/mutants/run.sh $(BUILD)/mutants ci
+	MUTANT_JOBS=$${MUTANT_JOBS:-$$(( $(JOBS) > 7 ? $(JOBS) / 4 : 1 ))} MUTANT_TIMEOUT=$${MUTANT_TIMEOUT:-3600} \
+	  bash dv/mutants/run.sh $(BUILD)/mutants ci
 
 # SYNTHESIS
 # DESIGN names units of syn/config.mk to run in turn, otherwise every unit runs.
