@@ -296,8 +296,8 @@ test-coverage:
 	if [ -n "$$count" ]; then echo "$$count"; else echo "test-coverage: the tests gave no count"; status=1; fi; \
 	exit $$status
 
-# A mutant builds on two cores, and a quarter as many mutants as cores run at
-# once beside the rest of make ci. Their time-out is longer than that of make
+# A mutant builds on two cores, and one mutant for every four cores runs
+# beside the rest of make ci. Their time-out is longer than that of make
 # mutants, because they share the cores with the other parts.
 mutants-ci:
 	MUTANT_JOBS=$${MUTANT_JOBS:-$$(( $(JOBS) > 7 ? $(JOBS) / 4 : 1 ))} MUTANT_TIMEOUT=$${MUTANT_TIMEOUT:-3600} \

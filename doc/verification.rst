@@ -1434,16 +1434,17 @@ formal) side by side. Each part writes its log to ``build/ci``, and the log
 is printed when the part ends. A line per part then gives its wall time and
 the span in which it ran, then comes the total, and the last line is the
 test count of ``make test-coverage``. The longest chain is in the tests with
-coverage: the ``tb_top`` verilation, its C++ and the ``top_main`` run. The
-other parts therefore run at nice 10, so they take the cores that this chain
-leaves idle and do not slow it down. Every test runs once, in its coverage
-build, as before, and no test, check, mutant, proof or coverage figure was
-dropped.
+coverage: the ``tb_top`` verilation, which runs on one core, its C++ and the
+``top_main`` run. Lint, elab and the unit tests therefore run at nice 10, so
+they take the cores that this chain leaves idle. The mutants and the proofs
+keep the normal priority, because a starved run would reach its wall-clock
+time-out. Every test runs once, in its coverage build, as before, and no
+test, check, mutant, proof or coverage figure was dropped.
 
 The C++ of the Verilator builds is set up as follows.
 
-- Verilator compiles every file it writes on its own (``--output-groups
-  0``). By default it merges them into as many files as there are build
+- Verilator compiles every file it writes on its own
+  (``--output-groups 0``). By default it merges them into as many files as there are build
   jobs, so the 331 files (618 MB) of the ``tb_top`` coverage build were
   compiled as four files on two cores, one of which took 4.3 GB.
 - ``make test-coverage`` compiles ``tb_top`` with ``JOBS`` jobs
@@ -1453,11 +1454,13 @@ The C++ of the Verilator builds is set up as follows.
   mutant copies share it. The first mutant of each test is built ahead of
   the others, so a later mutant of that test compiles only the files that
   its fault changed.
-- Unit testbenches whose runs are short compile at -O0, and the others at
-  -O1 with the constructor code at -O0 (the table below). ``tb_top`` stays
-  at -O1.
-- ``make mutants-ci`` runs half as many mutants as there are cores, because
-  each builds on two.
+- The testbenches of mem, llr, csr, dma, path and crc compile at -O0,
+  because their runs are short (the table below). The other unit
+  testbenches compile at -O1 with the constructor code (``OPT_SLOW``) at
+  -O0, as the coverage builds already did, and so does ``tb_top``.
+- ``make mutants-ci`` runs one mutant for every four cores (at least one),
+  each building on two, and allows each build and run 3,600 s instead of
+  900 s, because it shares the cores with the other parts.
 
 We measured the CPU time (user and system) of each part with
 ``/usr/bin/time`` on the shared eight-core machine, one to three parts at a
@@ -1477,7 +1480,7 @@ none, and the CPU times are somewhat inflated by the contention as well.
      - 399
      - 399
      - the commands of ``make lint``, one build at a time (``fth_top``
-       196 s, ``fth_top`` with one engine 104 s)
+       200 s, ``fth_top`` with one engine 104 s)
    * - elab, 19 builds
      - 472
      - 472
@@ -1489,25 +1492,84 @@ none, and the CPU times are somewhat inflated by the contention as well.
      - ``make formal JOBS=2``, the sby tasks alone 474 s
    * - ``tb_top`` coverage build
      - 3,571
-     - @TOPNEW@
+     - not measured
      - ``make top-build`` with the settings of ``make coverage``, before
        with ``-j 2`` merging into four files
    * - five top-level groups
-     - @TOPRUNS@
-     - @TOPRUNS@
-     - ``make test-top_<group>`` on that build (``top_main`` 491 s)
+     - 1,113 without ``top_ras``
+     - 1,113 without ``top_ras``
+     - ``make test-top_<group>`` on that build (``top_main`` 491 s,
+       ``top_enc`` 390 s, ``top_perf`` 201 s, ``top_reset`` 31 s)
    * - 19 unit tests and model self-tests, coverage build and run
      - 3,240
-     - @UNITNEW@
+     - 1,370 for the 13 tests below
      - each ``make build-<test>`` and ``make test-<test>`` with the
        settings of ``make coverage``; the figure before is the earlier
        run of ``make test-coverage JOBS=3``
    * - 30 mutants, build and run
-     - @MUTOLD@
-     - @MUTNEW@
-     - ``make mutants-ci`` with one mutant at a time
+     - 459 for M01 and M02
+     - 660 for M01, M02, M05, M08 and M10
+     - ``dv/mutants/run.sh`` of ``make mutants-ci`` with one mutant at a
+       time, in table order before and in the new order now
 
-@UNITTABLE@
+The unit tests with coverage gave these figures, each from
+``make build-<test>`` and ``make test-<test>`` with the settings of
+``make coverage``. The frz figures are from a build at -O0. Its run took
+about as long as its build, so frz now compiles at -O1, which was not
+measured. The model self-tests, ``srch_model`` and ``vectors`` are built
+without coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18
+
+   * - test
+     - C++
+     - build, CPU s
+     - run, CPU s
+   * - mem
+     - -O0
+     - 189
+     - 6
+   * - llr
+     - -O0
+     - 165
+     - 41
+   * - dma
+     - -O0
+     - 142
+     - 2
+   * - path, path_proof
+     - -O0
+     - 87, 62
+     - 1, 1
+   * - crc, crc_proof
+     - -O0
+     - 67, 74
+     - 5, 1
+   * - csr
+     - -O0
+     - 64
+     - 1
+   * - frz
+     - -O0 (measured), -O1 now
+     - 147
+     - 141
+   * - model, model_proof
+     - -O1
+     - 37, 70
+     - 2, 2
+   * - srch_model, vectors
+     - -O1
+     - 31, 30
+     - 0, 1
+
+We did not measure the coverage builds of engine, engine_proof, srch, enc,
+rm and ras, nor the new ``tb_top`` coverage build. The first run of the
+latter was stopped by the kernel's out-of-memory killer during verilation,
+and the second did not finish within the time we had. Those testbenches
+keep -O1, and their constructor code now compiles at -O0 in the plain
+builds as well.
 
 On ``tb_mem``, a plain build that runs for a second, the build took 300 CPU
 seconds at -O1 merged into two files, 287 s at -O1 unmerged and 131 s at
@@ -1515,7 +1577,29 @@ seconds at -O1 merged into two files, 287 s at -O1 unmerged and 131 s at
 ``tb_mem`` at -O0, the copy with mutant M01 took 34 CPU seconds against
 155 s, with 25 of its 35 compiles found in ccache.
 
-@ESTIMATE@
+These measurements give estimates, not runs. We did not run ``make ci``
+or ``.ci/run`` after the change. Before it, a ``.ci/run`` on the
+eight-core machine with nothing else running took 3,079 s with the parts one
+after another.
+
+- CPU time. Lint, elab and formal take 1,562 s, the ``tb_top`` build about
+  3,600 s (as before, since ``tb_mem`` cost the same merged and unmerged),
+  the five groups about 1,250 s with ``top_ras`` taken as 150 s, the unit
+  tests about 3,000 s and the 30 mutants about 3,000 s (twelve first builds
+  of up to 200 s, 18 later builds near 40 s, and the runs). That is about
+  12,400 CPU seconds, or 205 CPU minutes, at the load of our measurements.
+  The same work on an idle machine needs less CPU time.
+- Two cores. Every part runs side by side, so both cores stay busy to the
+  end, and 205 CPU minutes take about 100 minutes. This is inside the
+  120-minute limit of a CI run but not by a wide margin.
+- Eight cores. The longest chain is the ``tb_top`` verilation on one core
+  (671 CPU seconds), its C++ on eight cores (about 2,900 CPU seconds, so
+  about 6 minutes) and the ``top_main`` run (491 s), about 25 minutes in all.
+  The other 130 CPU minutes fit on the seven cores that the chain leaves
+  idle in that time, so we expect ``make ci`` to take 25 to 30 minutes.
+
+A whole ``.ci/run`` on eight cores is needed to confirm the eight-core
+figure, and its per-part lines will show where the time goes.
 
 Formal proofs
 -------------

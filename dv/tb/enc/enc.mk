@@ -14,7 +14,7 @@ ENC_DEPS := $(shell cat $(ENC_RTL_F) rtl/fth_mem.f rtl/fth_mem_sim.f | grep -v '
 # register at start.
 ENC_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique +incdir+dv/model \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: test-enc build-enc
 

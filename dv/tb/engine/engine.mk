@@ -22,7 +22,7 @@ ENGINE_FLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 \
 	--timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
 	+incdir+dv/model +incdir+dv/tb/engine \
-	-CFLAGS -O0 \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	-o ../tb_engine
 
 .PHONY: test-engine build-engine test-engine_proof build-engine_proof

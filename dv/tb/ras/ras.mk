@@ -9,7 +9,7 @@ RAS_SRCS := $(shell cat $(RAS_RTL_F)) $(RAS_TB)
 
 RAS_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: test-ras build-ras
 

@@ -10,11 +10,10 @@ RM_DEPS := $(shell cat $(RM_RTL_F) rtl/fth_mem.f rtl/fth_mem_sim.f | grep -v '^-
 	$(wildcard dv/model/*.svh) $(RM_MODEL) $(RM_TB) dv/tb/rm/waivers.vlt dv/tb/rm/rm.mk \
 	dv/tests/cases/uci_vectors.txt
 
-# C++ stays at -O0, which costs less than the short runs gain at -O1, and
-# never uses -march=native.
+# C++ stays at -O1 and never uses -march=native.
 RM_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique +incdir+dv/model \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: test-rm build-rm
 

@@ -21,7 +21,7 @@ SRCH_FLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 \
 	--timescale 1ns/1ps \
 	--x-assign unique --x-initial unique \
 	+incdir+dv/tb/srch \
-	-CFLAGS -O0 \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	--Mdir $(SRCH_BUILD)/obj \
 	-o ../tb_srch
 
