@@ -1496,10 +1496,11 @@ none, and the CPU times are somewhat inflated by the contention as well.
      - ``make top-build`` with the settings of ``make coverage``, before
        with ``-j 2`` merging into four files
    * - five top-level groups
-     - 1,113 without ``top_ras``
-     - 1,113 without ``top_ras``
+     - over 1,733
+     - over 1,733
      - ``make test-top_<group>`` on that build (``top_main`` 491 s,
-       ``top_enc`` 390 s, ``top_perf`` 201 s, ``top_reset`` 31 s)
+       ``top_enc`` 390 s, ``top_perf`` 201 s, ``top_reset`` 31 s, and
+       ``top_ras`` stopped unfinished after 620 s, before ``ras_soak``)
    * - 19 unit tests and model self-tests, coverage build and run
      - 3,240
      - 1,370 for the 13 tests below
@@ -1508,7 +1509,7 @@ none, and the CPU times are somewhat inflated by the contention as well.
        run of ``make test-coverage JOBS=3``
    * - 30 mutants, build and run
      - 459 for M01 and M02
-     - 660 for M01, M02, M05, M08 and M10
+     - 1,014 for M01, M02, M05, M08, M10, M18 and M21
      - ``dv/mutants/run.sh`` of ``make mutants-ci`` with one mutant at a
        time, in table order before and in the new order now
 
@@ -1569,7 +1570,10 @@ rm and ras, nor the new ``tb_top`` coverage build. The first run of the
 latter was stopped by the kernel's out-of-memory killer during verilation,
 and the second did not finish within the time we had. Those testbenches
 keep -O1, and their constructor code now compiles at -O0 in the plain
-builds as well.
+builds as well. The first seven mutants measured were first builds of their
+tests (M18 spent 237 of its 304 s in the kernel while memory was short).
+M13 was built at -O0 then, and its build passed the 900-s time-out of
+``make mutants`` on the loaded machine, so its figure is missing.
 
 On ``tb_mem``, a plain build that runs for a second, the build took 300 CPU
 seconds at -O1 merged into two files, 287 s at -O1 unmerged and 131 s at
@@ -1584,19 +1588,21 @@ after another.
 
 - CPU time. Lint, elab and formal take 1,562 s, the ``tb_top`` build about
   3,600 s (as before, since ``tb_mem`` cost the same merged and unmerged),
-  the five groups about 1,250 s with ``top_ras`` taken as 150 s, the unit
+  the five groups about 2,000 s with ``top_ras`` taken as 900 s, the unit
   tests about 3,000 s and the 30 mutants about 3,000 s (twelve first builds
-  of up to 200 s, 18 later builds near 40 s, and the runs). That is about
-  12,400 CPU seconds, or 205 CPU minutes, at the load of our measurements.
+  of 50 to 300 s, 18 later builds near 40 s, and the runs). That is about
+  13,200 CPU seconds, or 220 CPU minutes, at the load of our measurements.
   The same work on an idle machine needs less CPU time.
 - Two cores. Every part runs side by side, so both cores stay busy to the
-  end, and 205 CPU minutes take about 100 minutes. This is inside the
-  120-minute limit of a CI run but not by a wide margin.
+  end, and 220 CPU minutes take about 110 minutes. This is inside the
+  120-minute limit of a CI run only at the loaded machine's rates, so the
+  margin is not shown.
 - Eight cores. The longest chain is the ``tb_top`` verilation on one core
   (671 CPU seconds), its C++ on eight cores (about 2,900 CPU seconds, so
-  about 6 minutes) and the ``top_main`` run (491 s), about 25 minutes in all.
-  The other 130 CPU minutes fit on the seven cores that the chain leaves
-  idle in that time, so we expect ``make ci`` to take 25 to 30 minutes.
+  about 6 minutes) and the ``top_ras`` run (about 15 minutes), about 32
+  minutes in all. The other 140 CPU minutes fit on the seven cores that the
+  chain leaves idle in that time, so we expect ``make ci`` to take 30 to 35
+  minutes.
 
 A whole ``.ci/run`` on eight cores is needed to confirm the eight-core
 figure, and its per-part lines will show where the time goes.
