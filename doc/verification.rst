@@ -1500,7 +1500,7 @@ none, and the CPU times are somewhat inflated by the contention as well.
      - over 1,733
      - ``make test-top_<group>`` on that build (``top_main`` 491 s,
        ``top_enc`` 390 s, ``top_perf`` 201 s, ``top_reset`` 31 s, and
-       ``top_ras`` stopped unfinished after 620 s, before ``ras_soak``)
+       ``top_ras`` stopped unfinished after 620 s, in ``ras_soak``)
    * - 19 unit tests and model self-tests, coverage build and run
      - 3,240
      - 1,370 for the 13 tests below
