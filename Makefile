@@ -256,13 +256,14 @@ clean:
 # CI: the README's test command
 # The parts run side by side, each into its own log, which is printed when
 # the part ends. The tb_top build and the top-level runs are the longest
-# chain, so lint, elab and the unit tests run at a lower priority and take
-# the cores that this chain leaves idle. The mutants and the proofs keep the
-# normal priority, because their runs have wall-clock time-outs. The wall
-# time of every part follows, and the test count stays the last line.
+# chain, so lint, elab, the unit tests and the mutants run at a lower
+# priority and take the cores that this chain leaves idle. The proofs keep
+# the normal priority, because a proof task stops at 300 seconds, while a
+# mutant in make ci has an hour. The wall time of every part follows, and
+# the test count stays the last line.
 CI_PARTS := lint elab test-coverage mutants-ci formal
 CI_NICE := 10
-CI_NICE_PARTS := lint elab
+CI_NICE_PARTS := lint elab mutants-ci
 
 ci:
 	@mkdir -p $(BUILD)/ci
