@@ -3263,8 +3263,10 @@ out the fth_pe run that it joins. After the snapshot the row select of
 ``fth_ram_grid`` was written again for lint, with the same logic.
 
 The fth_llr row was measured again, alone, after its banks were split into
-halves (``fth_llr``, Storage). fth_top has not been synthesized since, so its
-row still counts the 8 bank macros of before, where the split has 16.
+eight sub-banks and its staging became one accumulator (``fth_llr``,
+Synthesis). fth_top has not been synthesized since, so its row still counts
+the 8 bank macros and 6 register files of the unit before both changes,
+where it now has 16 and 3.
 
 The fth_pe and fth_top rows predate groups F and G of the failing paths
 below. fth_pe with F and G is run 4 of the engine runs there. fth_top with
@@ -3285,8 +3287,8 @@ unit      cells    area (um2)    macros  WC slack   failing   run time
 fth_frz   94,997   26,453        4       0.897 ns   0         7 min 36 s
                    (12,905 in
                    cells)
-fth_llr   37,913   50,279        22      1.139 ns   0         11 min 0 s
-                   (4,978 in
+fth_llr   81,134   55,140        19      0.356 ns   0         13 min 24 s
+                   (10,146 in
                    cells)
 fth_csr   25,193   3,431         0       0.478 ns   0         55 s
 fth_dma   40,685   5,679         0       0.742 ns   0         1 min 48 s
@@ -3310,7 +3312,7 @@ fth_top   3,303,   596,705       115     0.109 ns   0         24 min
 unit      worst path (cells of logic)
 ========  ==================================================================
 fth_frz   i_prog_cancel_valid[0] to o_prog_data[100] (10)
-fth_llr   i_load_req[54] to u_load.chunk_r[63] (21)
+fth_llr   u_load.slot_word_r to u_load.rd_addr_r (42)
 fth_csr   i_paddr[10] to o_prdata[1] (18)
 fth_dma   i_esr[9] to o_sstat_ready (12)
 fth_srch  i_scand[12] to u_accept.hyp_count_r[8] (23)
@@ -3562,7 +3564,7 @@ run               stands for                   leaves out
 ================  ===========================  ==============================
 fth_ras           fth_ras                      nothing
 fth_csr           fth_csr                      nothing
-fth_llr           fth_llr, 14 macros           nothing
+fth_llr           fth_llr, 19 macros           nothing, but see below
 fth_dma           fth_dma                      nothing
 fth_path          fth_path, list size 8        nothing of fth_path
 fth_pe_leaf       fth_pe_leaf, list size 8     the rest of the engine
@@ -3598,6 +3600,11 @@ fth_rm_pack,
 fth_rm_fbuf,
 fth_rm_drain
 ================  ===========================  ==============================
+
+fth_llr grew to 81,134 cells with its eight sub-banks a bank and the load
+windows (``fth_llr``, Synthesis), so it is now past the size of a run and
+needs submodule runs, which are not configured yet. Its one run of the old
+structure never finished.
 
 The engine's stage 0 to 6 LLR flops (``fth_pe_llr_mem``, about 90,000 cells
 a frame), the own logic of ``fth_pe_core`` and the sequencing modules of a

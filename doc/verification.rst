@@ -435,7 +435,7 @@ switched for a test.
   double error. Flop arrays take a single flip, which parity sees.
 - Because the testbench cannot see which word a unit reads next, a flip
   covers every word of the target that may hold live data: both LLR banks,
-  both staging halves, the whole program store, the DMA landing buffer, or
+  the staging accumulator, the whole program store, the DMA landing buffer, or
   the memories of the one engine frame that is running. Engine memories are
   flipped only for the frame that holds the victim hypothesis. Stages 7 and 8
   are shared by both frames, so only the victim frame's half of their words
