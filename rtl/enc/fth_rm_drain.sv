@@ -173,15 +173,20 @@ module fth_rm_drain
 
   // STREAM PORT
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) tvalid_r <= 1'b0;
-    else if (load) tvalid_r <= 1'b1;
-    else if (i_cb_tready) tvalid_r <= 1'b0;
+    if (!i_rst_n) begin
+      tvalid_r <= 1'b0;
+      tlast_r  <= 1'b0;
+    end else if (load) begin
+      tvalid_r <= 1'b1;
+      tlast_r  <= natural_last | cut;
+    end else if (i_cb_tready) begin
+      tvalid_r <= 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
       tdata_r <= beat_data;
-      tlast_r <= natural_last | cut;
       tuser_r <= {cut, beat_count, job_r.tag};
     end
   end

@@ -209,19 +209,20 @@ module fth_dma_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       w_valid_r <= 1'b0;
+      w_last_r  <= 1'b0;
       w_beat_r  <= '0;
     end else begin
       if (w_take) w_valid_r <= 1'b1;
       else if (i_axi_wready) w_valid_r <= 1'b0;
-      if (w_take) w_beat_r <= w_take_last ? '0 : w_beat_r + WR_LEN_W'(1);
+      if (w_take) begin
+        w_last_r <= w_take_last;
+        w_beat_r <= w_take_last ? '0 : w_beat_r + WR_LEN_W'(1);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_take) begin
-      w_data_r <= i_data[wq_head.port];
-      w_last_r <= (w_beat_r == wq_head.len);
-    end
+    if (w_take) w_data_r <= i_data[wq_head.port];
   end
 
   // B CHANNEL
