@@ -139,6 +139,7 @@ module tb_top #(
         "llr_errors",
         "abort",
         "ingest_rate",
+        "ingest_levels",
         "reset",
         "throughput"
     };

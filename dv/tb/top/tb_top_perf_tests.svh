@@ -63,6 +63,7 @@ class fth_top_perf_tests;
       "perf_engine_bound": t_engine_bound();
       "perf_mixed": t_mixed();
       "perf_latency": t_latency();
+      "perf_load_contention": t_load_contention();
       "perf_supply": t_supply();
       default: found = 1'b0;
     endcase
@@ -209,6 +210,15 @@ class fth_top_perf_tests;
   endfunction
 
   // HELPERS
+  function int dispatches_between(longint first, longint last);
+    int count;
+    count = 0;
+    foreach (decodes[i]) begin
+      if (decodes[i].dispatch_cycle >= first && decodes[i].dispatch_cycle <= last) count++;
+    end
+    return count;
+  endfunction
+
   function int worst_latency(output int count);
     int worst;
     worst = 0;
@@ -357,6 +367,100 @@ class fth_top_perf_tests;
     env.llr.stall_percent = 20;
     $display("tb_top: perf_latency: worst %0d cycles (limit %0d)", worst, LATENCY_LIMIT);
     base.check(worst > 0 && worst <= LATENCY_LIMIT, "perf_latency: latency target missed");
+  endtask
+
+  // FOUR LOADS FROM ONE BANK ON IDLE ENGINES
+  // The first four hypotheses are A = 140 codes of different AL 8 and AL 16
+  // candidates of one batch, so their loads read one bank. In the landed run
+  // the engines are enabled only after every LLR is in, so the four loads
+  // start together. In the streaming run the batch is bound before its beats
+  // go out, and each load meets the bank being filled by the candidates
+  // behind it.
+  task t_load_contention();
+    int worst;
+    env.llr.stall_percent = 0;
+    worst = 0;
+    contention_run("landed", 4, 1'b1, worst);
+    contention_run("streaming", 8, 1'b0, worst);
+    env.llr.stall_percent = 20;
+    $display("tb_top: perf_load_contention: worst %0d cycles (limit %0d)", worst, LATENCY_LIMIT);
+    base.check(worst > 0 && worst <= LATENCY_LIMIT, "perf_load_contention: latency target missed");
+  endtask
+
+  task contention_run(string variant, int cands, bit landed, inout int worst);
+    localparam int LAND_CYCLES = 200;  // drain of the last candidate's staging half
+    fth_batch_plan plan;
+    fth_job job;
+    fth_stream_beat_t beats[$];
+    longint first;
+    longint last;
+    longint limit;
+    longint enable_cycle;
+    string name;
+    name = {"perf_load_contention ", variant};
+    env.begin_test();
+    start_probes();
+    if (landed) env.apb.write(REG_ENGINE_EN, 32'h0);
+    plan = base.worst_batch(cands, AL_8);
+    env.host.submit(plan, job);
+    base.wait_accepted(1, name);
+    clear_probes();
+    env.traffic.stream(plan, job.batch.seq, beats);
+    env.llr.push(beats);
+
+    enable_cycle = -1;
+    if (landed) begin
+      limit = env.ctl.cycle + base.timeout_for(cands);
+      while (!env.llr.idle() && env.ctl.cycle < limit) @(posedge env.ctl.clk);
+      repeat (LAND_CYCLES) @(posedge env.ctl.clk);
+      enable_cycle = env.ctl.cycle;
+      env.apb.write(REG_ENGINE_EN, 32'((1 << MAX_ENGINES) - 1));
+    end
+    env.wait_done(base.timeout_for(cands), name);
+    if (!job.done) return;
+    base.check_sent(job);
+    void'(base.beats_of_seq(job.batch.seq, first, last));
+
+    for (int h = 0; h < MAX_ENGINES; h++) begin
+      int found;
+      int al;
+      found = -1;
+      foreach (decodes[i]) if (decodes[i].hyp == h && found < 0) found = i;
+      base.check(found >= 0 && decodes[found].result_cycle >= 0, $sformatf(
+                 "%0s: hyp %0d never dispatched or no result", name, h));
+      if (found < 0 || decodes[found].result_cycle < 0) continue;
+      al = al_of_code(plan.desc.entry_al_code(job.batch.hyps[h].cand));
+      if (landed) begin
+        $display(
+            "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0d cycles after the enable, dispatch to result %0d cycles",
+            variant, h, al, decodes[found].engine, decodes[found].dispatch_cycle - enable_cycle,
+            decodes[found].latency());
+      end else begin
+        $display(
+            "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0d cycles before the last LLR, dispatch to result %0d cycles",
+            variant, h, al, decodes[found].engine, last - decodes[found].dispatch_cycle,
+            decodes[found].latency());
+      end
+      base.check(decodes[found].idle_engine, $sformatf(
+                 "%0s: hyp %0d dispatched to a busy engine", name, h));
+      base.check(decodes[found].code == HYP_DETECTED, $sformatf(
+                 "%0s: hyp %0d result %0s, not a detection", name, h, decodes[found].code.name()));
+      if (landed) begin
+        base.check(decodes[found].dispatch_cycle > last, $sformatf(
+                   "%0s: hyp %0d dispatched before its LLRs landed", name, h));
+      end else begin
+        base.check(decodes[found].dispatch_cycle < last, $sformatf(
+                   "%0s: hyp %0d dispatched after the bank was filled", name, h));
+      end
+      base.check(decodes[found].latency() <= LATENCY_LIMIT, $sformatf(
+                 "%0s: hyp %0d took %0d cycles from dispatch to result, limit %0d",
+                 name,
+                 h,
+                 decodes[found].latency(),
+                 LATENCY_LIMIT
+                 ));
+      if (decodes[found].latency() > worst) worst = decodes[found].latency();
+    end
   endtask
 
   // INSTRUCTION SUPPLY IN THE THROUGHPUT RUN

@@ -12,6 +12,17 @@ class fth_top_perf_tests;
   function new(fth_top_tests base);
   endfunction
 
+  task start_probes();
+  endtask
+
+  function void clear_probes();
+  endfunction
+
+  // No engine probe in this build
+  function int dispatches_between(longint first, longint last);
+    return -1;
+  endfunction
+
   task run(string name, output bit found);
     found = 1'b0;
   endtask

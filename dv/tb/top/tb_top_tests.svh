@@ -4,6 +4,8 @@ typedef class fth_top_ras_tests;
 typedef class fth_top_perf_tests;
 typedef class fth_top_net_tests;
 
+typedef bit [AL_W-1:0] level_queue_t[$];
+
 class fth_top_tests;
   fth_top_env env;
 
@@ -70,6 +72,7 @@ class fth_top_tests;
       "llr_errors": t_llr_errors();
       "abort": t_abort();
       "ingest_rate": t_ingest_rate();
+      "ingest_levels": t_ingest_levels();
       "reset": t_reset();
       "throughput": t_throughput();
       default: begin
@@ -145,6 +148,28 @@ class fth_top_tests;
     end
     return count;
   endfunction
+
+  // Waits until STATUS shows the given count of open batches, then a margin
+  // for the bank binding, which the ports do not show.
+  task wait_accepted(int count, string what);
+    localparam int BIND_MARGIN = 100;
+    localparam int ACCEPT_LIMIT = 20000;
+    bit [31:0] value;
+    longint limit;
+    limit = env.ctl.cycle + ACCEPT_LIMIT;
+    do begin
+      repeat (env.host.poll_interval) @(posedge env.ctl.clk);
+      env.apb.read(REG_STATUS, value);
+    end while (int'(value[5:4]) < count && env.ctl.cycle < limit);
+    check(int'(value[5:4]) >= count, $sformatf(
+          "%0s: %0d open batches after %0d cycles, %0d submitted",
+          what,
+          value[5:4],
+          ACCEPT_LIMIT,
+          count
+          ));
+    repeat (BIND_MARGIN) @(posedge env.ctl.clk);
+  endtask
 
   function int plan_beats(fth_batch_plan plan);
     int count;
@@ -893,6 +918,169 @@ class fth_top_tests;
                  1 << levels[l], i, count, last - first + 1, percent);
         check(count == 32 * cand_beats && percent >= ingest_min_percent, $sformatf(
               "AL %0d ingest rate %0d%% below %0d%%", 1 << levels[l], percent, ingest_min_percent));
+      end
+    end
+    env.llr.stall_percent = 20;
+  endtask
+
+  // INGEST WITH LEVELS FALLING AND RISING IN ONE BATCH
+  // Pairs of batches are bound before their beats go out at full rate, so a
+  // gap after the first beat of a batch is a stall of the port. Every
+  // candidate carries a DCI, so engines load each one as its TLAST lands,
+  // from the bank still filling.
+  function fth_batch_plan level_batch(level_queue_t levels);
+    fth_srch_desc  desc;
+    fth_batch_plan plan;
+    desc = new();
+    env.traffic.fill_rntis(desc, 1);
+    desc.size_valid = 4'b0011;
+    desc.a[0] = 8'd40;
+    desc.a[1] = 8'd100;
+    desc.rnti_mask[0] = 8'b1;
+    desc.rnti_mask[1] = 8'b1;
+    foreach (levels[c]) begin
+      desc.add_candidate(levels[c], (c << levels[c]) % 128,
+                         (levels[c] == AL_1) ? 4'b0001 : 4'b0010);
+    end
+    plan = new(desc);
+    plan.tx = new[levels.size()];
+    foreach (plan.tx[c]) plan.tx[c] = env.traffic.make_tx(desc, (levels[c] == AL_1) ? 0 : 1, 0);
+    env.traffic.in_order(plan);
+    return plan;
+  endfunction
+
+  function level_queue_t repeated(bit [AL_W-1:0] pattern[], int times);
+    level_queue_t levels;
+    repeat (times) foreach (pattern[i]) levels.push_back(pattern[i]);
+    return levels;
+  endfunction
+
+  function string level_list(fth_batch_plan plan);
+    string text;
+    text = "";
+    for (int c = 0; c < plan.cand_count(); c++) begin
+      text = {text, (c == 0) ? "" : ",", $sformatf("%0d", al_of_code(plan.desc.entry_al_code(c)))};
+    end
+    return text;
+  endfunction
+
+  // Stall cycles after the first beat of a batch, and the longest gap with
+  // the candidates on either side of it
+  function void ingest_gaps(int seq, output int count, output longint first, output longint last,
+                            output int stalls, output int longest, output int earlier,
+                            output int later);
+    longint previous;
+    int previous_cand;
+    count = 0;
+    first = -1;
+    last = -1;
+    stalls = 0;
+    longest = 0;
+    earlier = -1;
+    later = -1;
+    foreach (env.llr.accepted[i]) begin
+      int cand;
+      if (fth_srch_ingest::user_seq(env.llr.accepted[i]) != seq) continue;
+      cand = fth_srch_ingest::user_cand(env.llr.accepted[i]);
+      if (count == 0) begin
+        first = env.llr.accept_cycle[i];
+      end else begin
+        int gap;
+        gap = int'(env.llr.accept_cycle[i] - previous) - 1;
+        stalls += gap;
+        if (gap > longest) begin
+          longest = gap;
+          earlier = previous_cand;
+          later   = cand;
+        end
+      end
+      previous = env.llr.accept_cycle[i];
+      previous_cand = cand;
+      last = previous;
+      count++;
+    end
+  endfunction
+
+  task t_ingest_levels();
+    level_queue_t orders[$];
+    level_queue_t levels;
+    bit [AL_W-1:0] all_levels[] = '{AL_1, AL_2, AL_4, AL_8, AL_16};
+    env.llr.stall_percent = 0;
+    env.begin_test();
+    perf_tests.start_probes();
+
+    // Falling and rising within a batch
+    orders.push_back(repeated('{AL_16, AL_1, AL_16, AL_2, AL_8, AL_1}, 4));
+    orders.push_back(repeated('{AL_16, AL_1, AL_1, AL_1, AL_1, AL_1, AL_1, AL_1}, 3));
+    orders.push_back(repeated('{AL_1, AL_2, AL_4, AL_8, AL_16, AL_8, AL_4, AL_2, AL_1}, 3));
+    orders.push_back(repeated('{AL_16, AL_8, AL_4, AL_2, AL_1}, 5));
+
+    // Random orders over every level
+    repeat (2) begin
+      levels = {};
+      repeat (32) levels.push_back(all_levels[env.rng.range(0, 4)]);
+      orders.push_back(levels);
+    end
+
+    for (int pair = 0; pair < orders.size() / 2; pair++) begin
+      fth_job jobs[2];
+      foreach (jobs[i]) env.host.submit(level_batch(orders[2*pair+i]), jobs[i]);
+      wait_accepted(2, "ingest_levels");
+      perf_tests.clear_probes();
+      foreach (jobs[i]) begin
+        fth_stream_beat_t beats[$];
+        env.traffic.stream(jobs[i].plan, jobs[i].batch.seq, beats);
+        env.llr.push(beats);
+      end
+      env.wait_done(timeout_for(64), "ingest_levels");
+
+      foreach (jobs[i]) begin
+        longint first;
+        longint last;
+        int count;
+        int stalls;
+        int longest;
+        int earlier;
+        int later;
+        int loads;
+        string where;
+        ingest_gaps(jobs[i].batch.seq, count, first, last, stalls, longest, earlier, later);
+        loads = perf_tests.dispatches_between(first, last);
+        where = "";
+        if (longest > 0) begin
+          where = $sformatf(
+              ", longest %0d cycles before candidate %0d (AL %0d) after candidate %0d (AL %0d)",
+              longest,
+              later,
+              al_of_code(
+                  jobs[i].plan.desc.entry_al_code(later)
+              ),
+              earlier,
+              al_of_code(
+                  jobs[i].plan.desc.entry_al_code(earlier)
+              )
+          );
+        end
+        $display(
+            "tb_top: ingest_levels: batch %0d (AL %0s) took %0d beats, %0d cycles after its first (%0.3f beats per cycle), %0d stall cycles%0s, %0d dispatches while filling",
+            jobs[i].batch.seq, level_list(jobs[i].plan), count, last - first,
+            (last > first) ? real'(count - 1) / real'(last - first) : 0.0, stalls, where, loads);
+        check(count == plan_beats(jobs[i].plan), $sformatf(
+              "ingest_levels: batch %0d took %0d beats, %0d sent",
+              jobs[i].batch.seq,
+              count,
+              plan_beats(
+                  jobs[i].plan
+              )
+              ));
+        check(stalls == 0, $sformatf(
+              "ingest_levels: batch %0d stalled %0d cycles after its first beat",
+              jobs[i].batch.seq,
+              stalls
+              ));
+        check(loads > 0, $sformatf(
+              "ingest_levels: batch %0d saw no engine load while filling", jobs[i].batch.seq));
+        if (jobs[i].done) check_sent(jobs[i]);
       end
     end
     env.llr.stall_percent = 20;
