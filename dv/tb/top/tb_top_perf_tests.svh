@@ -19,6 +19,7 @@ class fth_perf_decode;
   bit idle_engine;  // no frame of the engine busy at dispatch
   longint dispatch_cycle;
   longint result_cycle;  // -1 until the result is taken
+  longint first_instr_cycle;  // -1 until the frame takes its first instruction
   fth_hyp_code_e code;
 
   function int latency();
@@ -121,6 +122,7 @@ class fth_top_perf_tests;
         decode.idle_engine = tb_top.dut.frame_busy[e] == '0;
         decode.dispatch_cycle = env.ctl.cycle;
         decode.result_cycle = -1;
+        decode.first_instr_cycle = -1;
         decodes.push_back(decode);
       end
       if (tb_top.dut.res_valid[e] && tb_top.dut.res_ready[e]) begin
@@ -203,9 +205,21 @@ class fth_top_perf_tests;
       first_wait_sum += wait_cycles;
       if (wait_cycles > first_wait_max) first_wait_max = wait_cycles;
       first_waits++;
+      mark_first_instr(s / NUM_FRAMES);
       requested[s] = 1'b0;
       executing[s] = streaming;
       empty_run[s] = 0;
+    end
+  endfunction
+
+  // The probe does not tell which dispatch a frame serves, so the first
+  // instruction goes to the oldest dispatch of the engine still without one.
+  function void mark_first_instr(int engine);
+    foreach (decodes[i]) begin
+      if (decodes[i].engine == engine && decodes[i].first_instr_cycle < 0) begin
+        decodes[i].first_instr_cycle = env.ctl.cycle;
+        return;
+      end
     end
   endfunction
 
@@ -373,21 +387,25 @@ class fth_top_perf_tests;
   // The first four hypotheses are A = 140 codes of different AL 8 and AL 16
   // candidates of one batch, so their loads read one bank. In the landed run
   // the engines are enabled only after every LLR is in, so the four loads
-  // start together. In the streaming run the batch is bound before its beats
-  // go out, and each load meets the bank being filled by the candidates
-  // behind it.
+  // start together. In the streaming runs the batch is bound before its beats
+  // go out, and the loads meet the bank being filled by the candidates behind
+  // them. After a reset the program is compiled while the batch streams, so
+  // the four dispatches come together. A batch of the same code ahead of it
+  // leaves the program compiled, so each hypothesis goes out as its TLAST
+  // lands.
   task t_load_contention();
     int worst;
     env.llr.stall_percent = 0;
     worst = 0;
-    contention_run("landed", 4, 1'b1, worst);
-    contention_run("streaming", 8, 1'b0, worst);
+    contention_run("landed", 4, 1'b1, 1'b0, worst);
+    contention_run("streaming", 8, 1'b0, 1'b0, worst);
+    contention_run("streaming, program compiled", 8, 1'b0, 1'b1, worst);
     env.llr.stall_percent = 20;
     $display("tb_top: perf_load_contention: worst %0d cycles (limit %0d)", worst, LATENCY_LIMIT);
     base.check(worst > 0 && worst <= LATENCY_LIMIT, "perf_load_contention: latency target missed");
   endtask
 
-  task contention_run(string variant, int cands, bit landed, inout int worst);
+  task contention_run(string variant, int cands, bit landed, bit compiled, inout int worst);
     localparam int LAND_CYCLES = 200;  // drain of the last candidate's staging half
     fth_batch_plan plan;
     fth_job job;
@@ -400,6 +418,10 @@ class fth_top_perf_tests;
     name = {"perf_load_contention ", variant};
     env.begin_test();
     start_probes();
+    if (compiled) begin
+      env.submit(base.worst_batch(2, AL_8), job);
+      env.wait_done(base.timeout_for(2), name);
+    end
     if (landed) env.apb.write(REG_ENGINE_EN, 32'h0);
     plan = base.worst_batch(cands, AL_8);
     env.host.submit(plan, job);
@@ -422,46 +444,64 @@ class fth_top_perf_tests;
     void'(base.beats_of_seq(job.batch.seq, first, last));
 
     for (int h = 0; h < MAX_ENGINES; h++) begin
-      int found;
+      fth_perf_decode decode;
+      longint tlast;
+      longint dummy;
       int al;
-      found = -1;
-      foreach (decodes[i]) if (decodes[i].hyp == h && found < 0) found = i;
-      base.check(found >= 0 && decodes[found].result_cycle >= 0, $sformatf(
+      decode = null;
+      foreach (decodes[i]) if (decodes[i].hyp == h && decode == null) decode = decodes[i];
+      base.check(decode != null && decode.result_cycle >= 0, $sformatf(
                  "%0s: hyp %0d never dispatched or no result", name, h));
-      if (found < 0 || decodes[found].result_cycle < 0) continue;
+      if (decode == null || decode.result_cycle < 0) continue;
       al = al_of_code(plan.desc.entry_al_code(job.batch.hyps[h].cand));
+      void'(cand_beats(job.batch.seq, job.batch.hyps[h].cand, dummy, tlast));
+      $display(
+          "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0d cycles after its TLAST and %0d before the last LLR, first instruction %0d cycles after dispatch, dispatch to result %0d cycles",
+          variant, h, al, decode.engine, decode.dispatch_cycle - tlast,
+          last - decode.dispatch_cycle,
+          (decode.first_instr_cycle >= 0) ? decode.first_instr_cycle - decode.dispatch_cycle : -1,
+          decode.latency());
+      base.check(decode.idle_engine, $sformatf("%0s: hyp %0d dispatched to a busy engine", name, h
+                 ));
+      base.check(decode.code == HYP_DETECTED, $sformatf(
+                 "%0s: hyp %0d result %0s, not a detection", name, h, decode.code.name()));
       if (landed) begin
-        $display(
-            "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0d cycles after the enable, dispatch to result %0d cycles",
-            variant, h, al, decodes[found].engine, decodes[found].dispatch_cycle - enable_cycle,
-            decodes[found].latency());
+        base.check(decode.dispatch_cycle > enable_cycle, $sformatf(
+                   "%0s: hyp %0d dispatched before the engines were enabled", name, h));
       end else begin
-        $display(
-            "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0d cycles before the last LLR, dispatch to result %0d cycles",
-            variant, h, al, decodes[found].engine, last - decodes[found].dispatch_cycle,
-            decodes[found].latency());
-      end
-      base.check(decodes[found].idle_engine, $sformatf(
-                 "%0s: hyp %0d dispatched to a busy engine", name, h));
-      base.check(decodes[found].code == HYP_DETECTED, $sformatf(
-                 "%0s: hyp %0d result %0s, not a detection", name, h, decodes[found].code.name()));
-      if (landed) begin
-        base.check(decodes[found].dispatch_cycle > last, $sformatf(
-                   "%0s: hyp %0d dispatched before its LLRs landed", name, h));
-      end else begin
-        base.check(decodes[found].dispatch_cycle < last, $sformatf(
+        base.check(decode.dispatch_cycle < last, $sformatf(
                    "%0s: hyp %0d dispatched after the bank was filled", name, h));
       end
-      base.check(decodes[found].latency() <= LATENCY_LIMIT, $sformatf(
+      base.check(decode.latency() <= LATENCY_LIMIT, $sformatf(
                  "%0s: hyp %0d took %0d cycles from dispatch to result, limit %0d",
                  name,
                  h,
-                 decodes[found].latency(),
+                 decode.latency(),
                  LATENCY_LIMIT
                  ));
-      if (decodes[found].latency() > worst) worst = decodes[found].latency();
+      if (decode.latency() > worst) worst = decode.latency();
     end
   endtask
+
+  // First and last accepted beat of one candidate
+  function int cand_beats(int seq, int cand, output longint first, output longint last);
+    int count;
+    count = 0;
+    first = -1;
+    last  = -1;
+    foreach (env.llr.accepted[i]) begin
+      if (fth_srch_ingest::user_seq(
+              env.llr.accepted[i]
+          ) != seq || fth_srch_ingest::user_cand(
+              env.llr.accepted[i]
+          ) != cand)
+        continue;
+      if (first < 0) first = env.llr.accept_cycle[i];
+      last = env.llr.accept_cycle[i];
+      count++;
+    end
+    return count;
+  endfunction
 
   // INSTRUCTION SUPPLY IN THE THROUGHPUT RUN
   task t_supply();

@@ -955,50 +955,69 @@ class fth_top_tests;
     return levels;
   endfunction
 
+  function int cand_al(fth_batch_plan plan, int c);
+    return al_of_code(plan.desc.entry_al_code(c));
+  endfunction
+
   function string level_list(fth_batch_plan plan);
     string text;
     text = "";
     for (int c = 0; c < plan.cand_count(); c++) begin
-      text = {text, (c == 0) ? "" : ",", $sformatf("%0d", al_of_code(plan.desc.entry_al_code(c)))};
+      text = {text, (c == 0) ? "" : ",", $sformatf("%0d", cand_al(plan, c))};
     end
     return text;
   endfunction
 
-  // Stall cycles after the first beat of a batch, and the longest gap with
-  // the candidates on either side of it
-  function void ingest_gaps(int seq, output int count, output longint first, output longint last,
-                            output int stalls, output int longest, output int earlier,
-                            output int later);
+  // Stall cycles after the first beat of a batch, with the first gaps named
+  // by the beat that waited and the candidate before it
+  function void ingest_gaps(fth_job job, output int count, output longint first,
+                            output longint last, output int stalls, output string gaps);
+    localparam int GAPS_SHOWN = 6;
     longint previous;
-    int previous_cand;
+    int cand;
+    int beat;
+    int earlier;
+    int shown;
     count = 0;
     first = -1;
     last = -1;
     stalls = 0;
-    longest = 0;
+    gaps = "";
+    cand = -1;
     earlier = -1;
-    later = -1;
+    shown = 0;
     foreach (env.llr.accepted[i]) begin
-      int cand;
-      if (fth_srch_ingest::user_seq(env.llr.accepted[i]) != seq) continue;
-      cand = fth_srch_ingest::user_cand(env.llr.accepted[i]);
-      if (count == 0) begin
-        first = env.llr.accept_cycle[i];
-      end else begin
-        int gap;
-        gap = int'(env.llr.accept_cycle[i] - previous) - 1;
+      int gap;
+      if (fth_srch_ingest::user_seq(env.llr.accepted[i]) != job.batch.seq) continue;
+      if (fth_srch_ingest::user_cand(env.llr.accepted[i]) != cand) begin
+        earlier = cand;
+        cand = fth_srch_ingest::user_cand(env.llr.accepted[i]);
+        beat = 0;
+      end
+      gap = (count == 0) ? 0 : int'(env.llr.accept_cycle[i] - previous) - 1;
+      if (gap > 0) begin
         stalls += gap;
-        if (gap > longest) begin
-          longest = gap;
-          earlier = previous_cand;
-          later   = cand;
+        shown++;
+        if (shown <= GAPS_SHOWN) begin
+          int al;
+          al = cand_al(job.plan, cand);
+          gaps = {
+            gaps,
+            $sformatf("; %0d cycles before beat %0d of candidate %0d (AL %0d)", gap, beat, cand, al)
+          };
+          if (earlier >= 0) begin
+            al   = cand_al(job.plan, earlier);
+            gaps = {gaps, $sformatf(" after candidate %0d (AL %0d)", earlier, al)};
+          end
         end
       end
+      if (count == 0) first = env.llr.accept_cycle[i];
       previous = env.llr.accept_cycle[i];
-      previous_cand = cand;
       last = previous;
+      beat++;
       count++;
     end
+    if (shown > GAPS_SHOWN) gaps = {gaps, $sformatf("; %0d gaps more", shown - GAPS_SHOWN)};
   endfunction
 
   task t_ingest_levels();
@@ -1009,7 +1028,9 @@ class fth_top_tests;
     env.begin_test();
     perf_tests.start_probes();
 
-    // Falling and rising within a batch
+    // Falling and rising within a batch, short cases first
+    orders.push_back(repeated('{AL_16, AL_1, AL_2}, 1));
+    orders.push_back(repeated('{AL_8, AL_1, AL_4}, 1));
     orders.push_back(repeated('{AL_16, AL_1, AL_16, AL_2, AL_8, AL_1}, 4));
     orders.push_back(repeated('{AL_16, AL_1, AL_1, AL_1, AL_1, AL_1, AL_1, AL_1}, 3));
     orders.push_back(repeated('{AL_1, AL_2, AL_4, AL_8, AL_16, AL_8, AL_4, AL_2, AL_1}, 3));
@@ -1039,40 +1060,18 @@ class fth_top_tests;
         longint last;
         int count;
         int stalls;
-        int longest;
-        int earlier;
-        int later;
         int loads;
-        string where;
-        ingest_gaps(jobs[i].batch.seq, count, first, last, stalls, longest, earlier, later);
+        int sent;
+        string gaps;
+        ingest_gaps(jobs[i], count, first, last, stalls, gaps);
         loads = perf_tests.dispatches_between(first, last);
-        where = "";
-        if (longest > 0) begin
-          where = $sformatf(
-              ", longest %0d cycles before candidate %0d (AL %0d) after candidate %0d (AL %0d)",
-              longest,
-              later,
-              al_of_code(
-                  jobs[i].plan.desc.entry_al_code(later)
-              ),
-              earlier,
-              al_of_code(
-                  jobs[i].plan.desc.entry_al_code(earlier)
-              )
-          );
-        end
         $display(
-            "tb_top: ingest_levels: batch %0d (AL %0s) took %0d beats, %0d cycles after its first (%0.3f beats per cycle), %0d stall cycles%0s, %0d dispatches while filling",
+            "tb_top: ingest_levels: batch %0d (AL %0s) took %0d beats, %0d cycles after its first (%0.3f beats per cycle), %0d dispatches while filling, %0d stall cycles%0s",
             jobs[i].batch.seq, level_list(jobs[i].plan), count, last - first,
-            (last > first) ? real'(count - 1) / real'(last - first) : 0.0, stalls, where, loads);
-        check(count == plan_beats(jobs[i].plan), $sformatf(
-              "ingest_levels: batch %0d took %0d beats, %0d sent",
-              jobs[i].batch.seq,
-              count,
-              plan_beats(
-                  jobs[i].plan
-              )
-              ));
+            (last > first) ? real'(count - 1) / real'(last - first) : 0.0, loads, stalls, gaps);
+        sent = plan_beats(jobs[i].plan);
+        check(count == sent, $sformatf(
+              "ingest_levels: batch %0d took %0d beats, %0d sent", jobs[i].batch.seq, count, sent));
         check(stalls == 0, $sformatf(
               "ingest_levels: batch %0d stalled %0d cycles after its first beat",
               jobs[i].batch.seq,
