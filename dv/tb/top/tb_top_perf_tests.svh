@@ -224,6 +224,11 @@ class fth_top_perf_tests;
   endfunction
 
   // HELPERS
+  function int first_instr(fth_perf_decode decode);
+    if (decode.first_instr_cycle < 0) return -1;
+    return int'(decode.first_instr_cycle - decode.dispatch_cycle);
+  endfunction
+
   function int dispatches_between(longint first, longint last);
     int count;
     count = 0;
@@ -374,8 +379,9 @@ class fth_top_perf_tests;
           decodes[0].code == HYP_DETECTED, $sformatf(
           "perf_latency: AL %0d result %0s, not a detection", al_of_code(al), decodes[0].code.name()
           ));
-      $display("tb_top: perf_latency: A 140 at AL %0d, dispatch to result %0d cycles on engine %0d",
-               al_of_code(al), decodes[0].latency(), decodes[0].engine);
+      $display(
+          "tb_top: perf_latency: A 140 at AL %0d, dispatch to result %0d cycles on engine %0d, first instruction %0d cycles after dispatch",
+          al_of_code(al), decodes[0].latency(), decodes[0].engine, first_instr(decodes[0]));
       if (decodes[0].latency() > worst) worst = decodes[0].latency();
     end
     env.llr.stall_percent = 20;
@@ -448,6 +454,7 @@ class fth_top_perf_tests;
       longint tlast;
       longint dummy;
       int al;
+      string where;
       decode = null;
       foreach (decodes[i]) if (decodes[i].hyp == h && decode == null) decode = decodes[i];
       base.check(decode != null && decode.result_cycle >= 0, $sformatf(
@@ -455,14 +462,20 @@ class fth_top_perf_tests;
       if (decode == null || decode.result_cycle < 0) continue;
       al = al_of_code(plan.desc.entry_al_code(job.batch.hyps[h].cand));
       void'(cand_beats(job.batch.seq, job.batch.hyps[h].cand, dummy, tlast));
+      if (landed) begin
+        where = $sformatf("%0d cycles after the engines were enabled",
+                          decode.dispatch_cycle - enable_cycle);
+      end else begin
+        where = $sformatf(
+            "%0d cycles after its TLAST and %0d before the last LLR",
+            decode.dispatch_cycle - tlast,
+            last - decode.dispatch_cycle
+        );
+      end
       $display(
-          "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0d cycles after its TLAST and %0d before the last LLR, first instruction %0d cycles after dispatch, dispatch to result %0d cycles",
-          variant, h, al, decode.engine, decode.dispatch_cycle - tlast,
-          last - decode.dispatch_cycle,
-          (decode.first_instr_cycle >= 0) ? decode.first_instr_cycle - decode.dispatch_cycle : -1,
-          decode.latency());
-      base.check(decode.idle_engine, $sformatf("%0s: hyp %0d dispatched to a busy engine", name, h
-                 ));
+          "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0s, first instruction %0d cycles after dispatch, dispatch to result %0d cycles",
+          variant, h, al, decode.engine, where, first_instr(decode), decode.latency());
+      base.check(decode.idle_engine, $sformatf("%0s: hyp %0d went to a busy engine", name, h));
       base.check(decode.code == HYP_DETECTED, $sformatf(
                  "%0s: hyp %0d result %0s, not a detection", name, h, decode.code.name()));
       if (landed) begin

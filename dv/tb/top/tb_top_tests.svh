@@ -1028,13 +1028,16 @@ class fth_top_tests;
     env.begin_test();
     perf_tests.start_probes();
 
-    // Falling and rising within a batch, short cases first
-    orders.push_back(repeated('{AL_16, AL_1, AL_2}, 1));
-    orders.push_back(repeated('{AL_8, AL_1, AL_4}, 1));
+    // Falling and rising within a batch
     orders.push_back(repeated('{AL_16, AL_1, AL_16, AL_2, AL_8, AL_1}, 4));
     orders.push_back(repeated('{AL_16, AL_1, AL_1, AL_1, AL_1, AL_1, AL_1, AL_1}, 3));
     orders.push_back(repeated('{AL_1, AL_2, AL_4, AL_8, AL_16, AL_8, AL_4, AL_2, AL_1}, 3));
     orders.push_back(repeated('{AL_16, AL_8, AL_4, AL_2, AL_1}, 5));
+
+    // Short cases, with every program compiled by now so that engines load
+    // while these fill
+    orders.push_back(repeated('{AL_16, AL_1, AL_2, AL_4, AL_8}, 1));
+    orders.push_back(repeated('{AL_8, AL_1, AL_4, AL_8}, 1));
 
     // Random orders over every level
     repeat (2) begin
