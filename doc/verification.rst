@@ -162,6 +162,16 @@ hand-made descriptors, beats and decode results.
      - design review 13
      - passes on seed 1, 99 % or 100 % of cycles in every batch
        (``make test-top_main``)
+   * - ``ingest_levels``
+     - Pairs of batches whose levels fall and rise within the batch (16, 1,
+       16, 2, 8, 1 and 16 followed by seven AL 1, each repeated, levels
+       rising then falling, falling only, two short batches and two random
+       orders of 32 candidates), both bound before their beats go out at
+       full rate while engines load from the bank being filled. After its
+       first beat a batch must take a beat in every cycle. Each gap is
+       reported with the candidate it falls in and the one before it.
+     - ``interface.rst`` LLR ingest, design review C2
+     - STATUS_INGEST
    * - ``reset``
      - Reset during a running batch, an ID read in the first cycle after
        reset, SCRUB_BUSY, a doorbell during the scrub, no descriptor fetch or
@@ -192,6 +202,18 @@ hand-made descriptors, beats and decode results.
        at most 900 cycles.
      - latency target
      - passes on seed 1 (``make test-top_perf``)
+   * - ``perf_load_contention``
+     - Four idle engines take the first four hypotheses of one batch, A =
+       140 at AL 8 and 16 on four candidates of one bank, without early
+       termination. In one run every LLR has landed before the engines are
+       enabled, so the four loads start together. In two runs the bank is
+       still being filled, once with the program compiled during the batch
+       and once compiled beforehand, when each hypothesis goes out as its
+       candidate ends. Each dispatch to result is measured as in
+       ``perf_latency``, results are checked against the model, and each
+       must be at most 900 cycles.
+     - latency target, design review C1
+     - STATUS_LOAD
    * - ``perf_supply``
      - Instruction-supply stall cycles of the engine-bound run, counted from
        the program queues of the frames through probes.

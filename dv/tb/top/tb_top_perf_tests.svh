@@ -448,6 +448,9 @@ class fth_top_perf_tests;
     if (!job.done) return;
     base.check_sent(job);
     void'(base.beats_of_seq(job.batch.seq, first, last));
+    $display(
+        "tb_top: perf_load_contention: %0s, %0d instruction-supply stall cycles and %0d empty-queue cycles in %0d frame cycles of the batch",
+        variant, stall_cycles, empty_cycles, supply_cycles);
 
     for (int h = 0; h < MAX_ENGINES; h++) begin
       fth_perf_decode decode;
