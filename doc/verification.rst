@@ -171,7 +171,9 @@ hand-made descriptors, beats and decode results.
        first beat a batch must take a beat in every cycle. Each gap is
        reported with the candidate it falls in and the one before it.
      - ``interface.rst`` LLR ingest, design review C2
-     - STATUS_INGEST
+     - fails on seed 1 in every batch, 0.825 to 0.932 beats per cycle.
+       A fall in level stalls the port, up to 25 cycles (``make
+       test-top_main``)
    * - ``reset``
      - Reset during a running batch, an ID read in the first cycle after
        reset, SCRUB_BUSY, a doorbell during the scrub, no descriptor fetch or
@@ -213,7 +215,9 @@ hand-made descriptors, beats and decode results.
        ``perf_latency``, results are checked against the model, and each
        must be at most 900 cycles.
      - latency target, design review C1
-     - STATUS_LOAD
+     - fails on seed 1, 972 to 1,057 cycles landed, 1,039 to 1,145
+       streaming and 961 to 973 with the program compiled
+       (``make test-top_perf``)
    * - ``perf_supply``
      - Instruction-supply stall cycles of the engine-bound run, counted from
        the program queues of the frames through probes.
@@ -230,6 +234,24 @@ to result), 7,388 cycles for the mixed batch with a cold store, 879 cycles
 from dispatch to result for A = 140 at AL 8 and at AL 16 through the top
 level, and 2,223 instruction-supply stall cycles in 61,291 frame cycles
 (3.6 %).
+
+With four loads from one bank, dispatch to result misses 900 cycles in
+every run of ``perf_load_contention``. When the four loads start together
+after every LLR has landed, the frames take their first instruction 166
+cycles after dispatch (73 for a lone load in ``perf_latency``), and the
+results come 972, 1,000, 1,028 and 1,057 cycles after dispatch. While the
+bank is still being filled and the program is compiled during the batch,
+the four dispatches come together and take 1,039 to 1,145 cycles. With the
+program compiled beforehand, each hypothesis is dispatched 40 cycles after
+its candidate ends and takes 961 (AL 8) or 973 (AL 16) cycles, although its
+first instruction comes 73 to 85 cycles after dispatch, close to the lone
+load's.
+
+In ``ingest_levels`` every stall falls before the third beat of a
+candidate that follows a fall in level, or another candidate after such a
+fall. The longest are 25 cycles after AL 16 then AL 1 and 18 cycles after
+AL 8 then AL 2, and a batch that begins after the previous batch fell
+stalls at its own start. Batches rising in level never stall.
 
 Running
 ~~~~~~~

@@ -968,24 +968,21 @@ class fth_top_tests;
     return text;
   endfunction
 
-  // Stall cycles after the first beat of a batch, with the first gaps named
-  // by the beat that waited and the candidate before it
+  // Stall cycles after the first beat of a batch, each gap named by the beat
+  // that waited and the candidate before it
   function void ingest_gaps(fth_job job, output int count, output longint first,
-                            output longint last, output int stalls, output string gaps);
-    localparam int GAPS_SHOWN = 6;
+                            output longint last, output int stalls, output string gaps[$]);
     longint previous;
     int cand;
     int beat;
     int earlier;
-    int shown;
     count = 0;
     first = -1;
     last = -1;
     stalls = 0;
-    gaps = "";
+    gaps = {};
     cand = -1;
     earlier = -1;
-    shown = 0;
     foreach (env.llr.accepted[i]) begin
       int gap;
       if (fth_srch_ingest::user_seq(env.llr.accepted[i]) != job.batch.seq) continue;
@@ -996,20 +993,17 @@ class fth_top_tests;
       end
       gap = (count == 0) ? 0 : int'(env.llr.accept_cycle[i] - previous) - 1;
       if (gap > 0) begin
+        string text;
+        int al;
         stalls += gap;
-        shown++;
-        if (shown <= GAPS_SHOWN) begin
-          int al;
-          al = cand_al(job.plan, cand);
-          gaps = {
-            gaps,
-            $sformatf("; %0d cycles before beat %0d of candidate %0d (AL %0d)", gap, beat, cand, al)
-          };
-          if (earlier >= 0) begin
-            al   = cand_al(job.plan, earlier);
-            gaps = {gaps, $sformatf(" after candidate %0d (AL %0d)", earlier, al)};
-          end
+        al = cand_al(job.plan, cand);
+        text =
+            $sformatf("%0d cycles before beat %0d of candidate %0d (AL %0d)", gap, beat, cand, al);
+        if (earlier >= 0) begin
+          al   = cand_al(job.plan, earlier);
+          text = {text, $sformatf(" after candidate %0d (AL %0d)", earlier, al)};
         end
+        gaps.push_back(text);
       end
       if (count == 0) first = env.llr.accept_cycle[i];
       previous = env.llr.accept_cycle[i];
@@ -1017,7 +1011,6 @@ class fth_top_tests;
       beat++;
       count++;
     end
-    if (shown > GAPS_SHOWN) gaps = {gaps, $sformatf("; %0d gaps more", shown - GAPS_SHOWN)};
   endfunction
 
   task t_ingest_levels();
@@ -1065,13 +1058,17 @@ class fth_top_tests;
         int stalls;
         int loads;
         int sent;
-        string gaps;
+        string gaps[$];
         ingest_gaps(jobs[i], count, first, last, stalls, gaps);
         loads = perf_tests.dispatches_between(first, last);
         $display(
-            "tb_top: ingest_levels: batch %0d (AL %0s) took %0d beats, %0d cycles after its first (%0.3f beats per cycle), %0d dispatches while filling, %0d stall cycles%0s",
+            "tb_top: ingest_levels: batch %0d (AL %0s) took %0d beats, %0d cycles after its first (%0.3f beats per cycle), %0d dispatches while filling, %0d stall cycles in %0d gaps",
             jobs[i].batch.seq, level_list(jobs[i].plan), count, last - first,
-            (last > first) ? real'(count - 1) / real'(last - first) : 0.0, loads, stalls, gaps);
+            (last > first) ? real'(count - 1) / real'(last - first) : 0.0, loads, stalls,
+            gaps.size());
+        foreach (gaps[g]) begin
+          $display("tb_top: ingest_levels: batch %0d, %0s", jobs[i].batch.seq, gaps[g]);
+        end
         sent = plan_beats(jobs[i].plan);
         check(count == sent, $sformatf(
               "ingest_levels: batch %0d took %0d beats, %0d sent", jobs[i].batch.seq, count, sent));
