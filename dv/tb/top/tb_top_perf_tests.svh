@@ -19,6 +19,7 @@ class fth_perf_decode;
   bit idle_engine;  // no frame of the engine busy at dispatch
   longint dispatch_cycle;
   longint result_cycle;  // -1 until the result is taken
+  longint first_instr_cycle;  // -1 until the frame takes its first instruction
   fth_hyp_code_e code;
 
   function int latency();
@@ -63,6 +64,7 @@ class fth_top_perf_tests;
       "perf_engine_bound": t_engine_bound();
       "perf_mixed": t_mixed();
       "perf_latency": t_latency();
+      "perf_load_contention": t_load_contention();
       "perf_supply": t_supply();
       default: found = 1'b0;
     endcase
@@ -120,6 +122,7 @@ class fth_top_perf_tests;
         decode.idle_engine = tb_top.dut.frame_busy[e] == '0;
         decode.dispatch_cycle = env.ctl.cycle;
         decode.result_cycle = -1;
+        decode.first_instr_cycle = -1;
         decodes.push_back(decode);
       end
       if (tb_top.dut.res_valid[e] && tb_top.dut.res_ready[e]) begin
@@ -202,13 +205,39 @@ class fth_top_perf_tests;
       first_wait_sum += wait_cycles;
       if (wait_cycles > first_wait_max) first_wait_max = wait_cycles;
       first_waits++;
+      mark_first_instr(s / NUM_FRAMES);
       requested[s] = 1'b0;
       executing[s] = streaming;
       empty_run[s] = 0;
     end
   endfunction
 
+  // The probe does not tell which dispatch a frame serves, so the first
+  // instruction goes to the oldest dispatch of the engine still without one.
+  function void mark_first_instr(int engine);
+    foreach (decodes[i]) begin
+      if (decodes[i].engine == engine && decodes[i].first_instr_cycle < 0) begin
+        decodes[i].first_instr_cycle = env.ctl.cycle;
+        return;
+      end
+    end
+  endfunction
+
   // HELPERS
+  function int first_instr(fth_perf_decode decode);
+    if (decode.first_instr_cycle < 0) return -1;
+    return int'(decode.first_instr_cycle - decode.dispatch_cycle);
+  endfunction
+
+  function int dispatches_between(longint first, longint last);
+    int count;
+    count = 0;
+    foreach (decodes[i]) begin
+      if (decodes[i].dispatch_cycle >= first && decodes[i].dispatch_cycle <= last) count++;
+    end
+    return count;
+  endfunction
+
   function int worst_latency(output int count);
     int worst;
     worst = 0;
@@ -350,14 +379,145 @@ class fth_top_perf_tests;
           decodes[0].code == HYP_DETECTED, $sformatf(
           "perf_latency: AL %0d result %0s, not a detection", al_of_code(al), decodes[0].code.name()
           ));
-      $display("tb_top: perf_latency: A 140 at AL %0d, dispatch to result %0d cycles on engine %0d",
-               al_of_code(al), decodes[0].latency(), decodes[0].engine);
+      $display(
+          "tb_top: perf_latency: A 140 at AL %0d, dispatch to result %0d cycles on engine %0d, first instruction %0d cycles after dispatch",
+          al_of_code(al), decodes[0].latency(), decodes[0].engine, first_instr(decodes[0]));
       if (decodes[0].latency() > worst) worst = decodes[0].latency();
     end
     env.llr.stall_percent = 20;
     $display("tb_top: perf_latency: worst %0d cycles (limit %0d)", worst, LATENCY_LIMIT);
     base.check(worst > 0 && worst <= LATENCY_LIMIT, "perf_latency: latency target missed");
   endtask
+
+  // FOUR LOADS FROM ONE BANK ON IDLE ENGINES
+  // The first four hypotheses are A = 140 codes of different AL 8 and AL 16
+  // candidates of one batch, so their loads read one bank. In the landed run
+  // the engines are enabled only after every LLR is in, so the four loads
+  // start together. In the streaming runs the batch is bound before its beats
+  // go out, and the loads meet the bank being filled by the candidates behind
+  // them. After a reset the program is compiled while the batch streams, so
+  // the four dispatches come together. A batch of the same code ahead of it
+  // leaves the program compiled, so each hypothesis goes out as its TLAST
+  // lands.
+  task t_load_contention();
+    int worst;
+    env.llr.stall_percent = 0;
+    worst = 0;
+    contention_run("landed", 4, 1'b1, 1'b0, worst);
+    contention_run("streaming", 8, 1'b0, 1'b0, worst);
+    contention_run("streaming, program compiled", 8, 1'b0, 1'b1, worst);
+    env.llr.stall_percent = 20;
+    $display("tb_top: perf_load_contention: worst %0d cycles (limit %0d)", worst, LATENCY_LIMIT);
+    base.check(worst > 0 && worst <= LATENCY_LIMIT, "perf_load_contention: latency target missed");
+  endtask
+
+  task contention_run(string variant, int cands, bit landed, bit compiled, inout int worst);
+    localparam int LAND_CYCLES = 200;  // drain of the last candidate's staging half
+    fth_batch_plan plan;
+    fth_job job;
+    fth_stream_beat_t beats[$];
+    longint first;
+    longint last;
+    longint limit;
+    longint enable_cycle;
+    string name;
+    name = {"perf_load_contention ", variant};
+    env.begin_test();
+    start_probes();
+    if (compiled) begin
+      env.submit(base.worst_batch(2, AL_8), job);
+      env.wait_done(base.timeout_for(2), name);
+    end
+    if (landed) env.apb.write(REG_ENGINE_EN, 32'h0);
+    plan = base.worst_batch(cands, AL_8);
+    env.host.submit(plan, job);
+    base.wait_accepted(1, name);
+    clear_probes();
+    env.traffic.stream(plan, job.batch.seq, beats);
+    env.llr.push(beats);
+
+    enable_cycle = -1;
+    if (landed) begin
+      limit = env.ctl.cycle + base.timeout_for(cands);
+      while (!env.llr.idle() && env.ctl.cycle < limit) @(posedge env.ctl.clk);
+      repeat (LAND_CYCLES) @(posedge env.ctl.clk);
+      enable_cycle = env.ctl.cycle;
+      env.apb.write(REG_ENGINE_EN, 32'((1 << MAX_ENGINES) - 1));
+    end
+    env.wait_done(base.timeout_for(cands), name);
+    if (!job.done) return;
+    base.check_sent(job);
+    void'(base.beats_of_seq(job.batch.seq, first, last));
+    $display(
+        "tb_top: perf_load_contention: %0s, %0d instruction-supply stall cycles and %0d empty-queue cycles in %0d frame cycles of the batch",
+        variant, stall_cycles, empty_cycles, supply_cycles);
+
+    for (int h = 0; h < MAX_ENGINES; h++) begin
+      fth_perf_decode decode;
+      longint tlast;
+      longint dummy;
+      int al;
+      string where;
+      decode = null;
+      foreach (decodes[i]) if (decodes[i].hyp == h && decode == null) decode = decodes[i];
+      base.check(decode != null && decode.result_cycle >= 0, $sformatf(
+                 "%0s: hyp %0d never dispatched or no result", name, h));
+      if (decode == null || decode.result_cycle < 0) continue;
+      al = al_of_code(plan.desc.entry_al_code(job.batch.hyps[h].cand));
+      void'(cand_beats(job.batch.seq, job.batch.hyps[h].cand, dummy, tlast));
+      if (landed) begin
+        where = $sformatf("%0d cycles after the engines were enabled",
+                          decode.dispatch_cycle - enable_cycle);
+      end else begin
+        where = $sformatf(
+            "%0d cycles after its TLAST and %0d before the last LLR",
+            decode.dispatch_cycle - tlast,
+            last - decode.dispatch_cycle
+        );
+      end
+      $display(
+          "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0s, first instruction %0d cycles after dispatch, dispatch to result %0d cycles",
+          variant, h, al, decode.engine, where, first_instr(decode), decode.latency());
+      base.check(decode.idle_engine, $sformatf("%0s: hyp %0d went to a busy engine", name, h));
+      base.check(decode.code == HYP_DETECTED, $sformatf(
+                 "%0s: hyp %0d result %0s, not a detection", name, h, decode.code.name()));
+      if (landed) begin
+        base.check(decode.dispatch_cycle > enable_cycle, $sformatf(
+                   "%0s: hyp %0d dispatched before the engines were enabled", name, h));
+      end else begin
+        base.check(decode.dispatch_cycle < last, $sformatf(
+                   "%0s: hyp %0d dispatched after the bank was filled", name, h));
+      end
+      base.check(decode.latency() <= LATENCY_LIMIT, $sformatf(
+                 "%0s: hyp %0d took %0d cycles from dispatch to result, limit %0d",
+                 name,
+                 h,
+                 decode.latency(),
+                 LATENCY_LIMIT
+                 ));
+      if (decode.latency() > worst) worst = decode.latency();
+    end
+  endtask
+
+  // First and last accepted beat of one candidate
+  function int cand_beats(int seq, int cand, output longint first, output longint last);
+    int count;
+    count = 0;
+    first = -1;
+    last  = -1;
+    foreach (env.llr.accepted[i]) begin
+      if (fth_srch_ingest::user_seq(
+              env.llr.accepted[i]
+          ) != seq || fth_srch_ingest::user_cand(
+              env.llr.accepted[i]
+          ) != cand)
+        continue;
+      if (first < 0) first = env.llr.accept_cycle[i];
+      last = env.llr.accept_cycle[i];
+      count++;
+    end
+    return count;
+  endfunction
 
   // INSTRUCTION SUPPLY IN THE THROUGHPUT RUN
   task t_supply();
