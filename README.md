@@ -52,7 +52,8 @@ Software uses `sw/fth_regs.h`.
 
 `make ci` runs lint, the elaboration check, the unit and top-level tests
 once with coverage collected (`make test-coverage`), the mutants of the units
-whose tests pass and the formal proofs. It is the test command of
+whose tests pass and the formal proofs, side by side, and prints the wall
+time of each part before the test count. It is the test command of
 continuous integration (`.ci/run`). Single parts:
 
 - `make lint`: Verilator `-Wall` and slang (warnings as errors) on each
@@ -71,6 +72,9 @@ continuous integration (`.ci/run`). Single parts:
   the test count as its last line.
 - `make formal`: the SymbiYosys proofs of `dv/formal` and the same
   properties as SVA in Verilator.
+- `make formal-srch-batch` and `make formal-srch-faults` (outside CI): the
+  search-side cover task over whole batches, and the planted faults of the
+  search-side checks, each applied to a copy of the RTL.
 - `make synth DESIGN=<unit>` (outside CI): synthesis and a pre-placement
   timing report in the OpenROAD flow. DESIGN may name several units in
   turn. The engine is synthesized with its submodules kept, and fth_top is
@@ -225,11 +229,21 @@ results:
   encode jobs, one status per accepted job is proved from the job port of
   fth_enc to the status port of fth_rm, with the datapaths cut, the fetcher's
   ring order assumed and no progress bound, so a job that never reaches its
-  status is caught only in simulation. On the search side, one status per
-  batch, one record per hypothesis and no status with a hypothesis in an
-  engine are bounded checks of 12 and 14 steps, too short for a whole batch,
-  and are checked over whole batches only by the random testbench
-  `tb_srch_job` at 2 hypotheses and two engines (`make formal`).
+  status is caught only in simulation.
+- On the search side, one status per batch, one record per hypothesis and
+  no status with a hypothesis in an engine are bounded checks, not proofs
+  (`make formal`). With every neighbour free they reach 12 and 14 steps,
+  too short for a whole batch. A batch harness of one batch at a time, with
+  one hypothesis, one engine and neighbours that answer at once, is checked
+  to 26 steps, which holds a decoded batch and both kinds of abort but not
+  the end of a batch with a requeued hypothesis (31 steps, reached only by
+  the cover task of `make formal-srch-batch`). Two open batches, sibling
+  hypotheses and two engines are checked over whole batches only by the
+  random testbench `tb_srch_job`. The planted fault F1 (a hypothesis taken
+  by an engine in the cycle it is dropped stays dropped) survives every
+  check and is believed, not proved, equivalent (Fathom-SCL verification,
+  "Search job accounting"). On a heavily loaded machine the intake task
+  came within seconds of its limit of 300 seconds.
 - The false-alarm figure has little margin, because the thresholds ship at
   4095 and the rate rests on the CRC alone. About 0.76 detections are
   expected in 200,000 noise-only hypotheses at eight RNTIs, so a run of
