@@ -242,7 +242,7 @@ results:
   random testbench `tb_srch_job`. The planted fault F1 (a hypothesis taken
   by an engine in the cycle it is dropped stays dropped) survives every
   check and is believed, not proved, equivalent (Fathom-SCL verification,
-  "Search job accounting"). On a heavily loaded machine the intake task
+  "Search job-accounting check"). On a heavily loaded machine the intake task
   came within seconds of its limit of 300 seconds.
 - The false-alarm figure has little margin, because the thresholds ship at
   4095 and the rate rests on the CRC alone. About 0.76 detections are
