@@ -249,8 +249,11 @@ W1C and WO bits act on PWDATA whatever PSTRB. Counters saturate at
 2^32 - 1 and clear on reset only. CNT_AXI_ERR counts each read burst with an
 error in any beat and each error B response. CNT_ECC_UNCORR counts every
 uncorrectable error (a double error of a SECDED memory or a parity error of a
-flop array), and the CNT_UNC registers split the same events by memory. ERRLOG_DATA reads 0 while the
-log is empty.
+flop array), and the CNT_UNC registers split the same events by memory.
+They count reads, not words. An engine load reads each LLR bank word it needs
+for itself, and at N = 128 and 256 it reads some words twice, so one bad word
+adds to CNT_UNC_LLR once for every read of it by every load. ERRLOG_DATA
+reads 0 while the log is empty.
 
 The thresholds reset to 4095, which is also the shipped value of every
 level. No metric exceeds it, so every CRC pass is reported and the
