@@ -174,6 +174,9 @@ FORMAL_SVA_tb_job_stat := rtl/pkg/fth_pkg.sv rtl/pkg/fth_if_pkg.sv rtl/mem/fth_m
 FORMAL_DEFINES_tb_pe_ptr := +define+FTH_PROOF_SIZE
 FORMAL_DEFINES_tb_job_stat := +define+FTH_JOB_PROGRESS
 
+# A task that has not ended after FORMAL_LIMIT seconds fails.
+FORMAL_LIMIT ?= 300
+
 formal:
 	@mkdir -p $(BUILD)/formal
 	@fail=0; for p in $(FORMAL_PROJECTS); do \
@@ -181,7 +184,7 @@ formal:
 	    job) tasks="$(FORMAL_TASKS_job)";; *) echo "formal: $$p: no task list"; fail=1; continue;; esac; \
 	  for t in $$tasks; do \
 	    dir=$(BUILD)/formal/$${p}_$$t; rm -rf $$dir; \
-	    timeout 300 sby -f -d $$dir dv/formal/$$p.sby $$t > $$dir.log 2>&1; \
+	    timeout $(FORMAL_LIMIT) sby -f -d $$dir dv/formal/$$p.sby $$t > $$dir.log 2>&1; \
 	    status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
 	    if [ "$$status" = PASS ]; then \
 	      if [ $$t = cover ]; then echo "formal: $${p}_$$t: PASS, every cover reached"; \
@@ -230,7 +233,7 @@ formal-enc:
 	@mkdir -p $(BUILD)/formal
 	@fail=0; for t in $(FORMAL_ENC_TASKS); do \
 	  dir=$(BUILD)/formal/enc_$$t; rm -rf $$dir; \
-	  timeout 300 sby -f -d $$dir dv/formal/enc.sby $$t > $$dir.log 2>&1; \
+	  timeout $(FORMAL_LIMIT) sby -f -d $$dir dv/formal/enc.sby $$t > $$dir.log 2>&1; \
 	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
 	  if [ "$$status" = PASS ]; then \
 	    if [ $$t = cover ]; then echo "formal: enc_$$t: PASS, every cover reached"; \
@@ -258,12 +261,14 @@ clean:
 # the part ends. The tb_top build and the top-level runs are the longest
 # chain, so lint, elab, the unit tests and the mutants run at a lower
 # priority and take the cores that this chain leaves idle. The proofs keep
-# the normal priority, because a proof task stops at 300 seconds, while a
-# mutant in make ci has an hour. The wall time of every part follows, and
-# the test count stays the last line.
+# the normal priority and run one task at a time, as in make formal. A
+# proof task shares its core with the builds here, so it may take 900
+# seconds instead of 300, as a mutant may take an hour. The wall time of
+# every part follows, and the test count stays the last line.
 CI_PARTS := lint elab test-coverage mutants-ci formal
 CI_NICE := 10
 CI_NICE_PARTS := lint elab mutants-ci
+CI_ARGS_formal := -j1 FORMAL_LIMIT=900
 
 ci:
 	@mkdir -p $(BUILD)/ci
@@ -283,7 +288,7 @@ ci:
 
 ci-%:
 	@from=$$(date +%s); \
-	$(if $(filter $(CI_NICE_PARTS),$*),nice -n $(CI_NICE)) $(MAKE) --no-print-directory $* UNIT_NICE=$(CI_NICE) \
+	$(if $(filter $(CI_NICE_PARTS),$*),nice -n $(CI_NICE)) $(MAKE) --no-print-directory $* $(CI_ARGS_$*) UNIT_NICE=$(CI_NICE) \
 	  > $(BUILD)/ci/$*.log 2>&1; \
 	echo "$$? $$from $$(date +%s)" > $(BUILD)/ci/$*.time; \
 	cat $(BUILD)/ci/$*.log
@@ -344,7 +349,7 @@ formal: formal-srch
 
 formal-srch:
 	@mkdir -p $(BUILD)/formal
-	@fail=0; limit=300; for t in $(FORMAL_SRCH_TASKS); do $(formal_srch_task) done; \
+	@fail=0; limit=$(FORMAL_LIMIT); for t in $(FORMAL_SRCH_TASKS); do $(formal_srch_task) done; \
 	if ! $(VERILATOR) --binary --timing --assert -O1 -j $(JOBS) --top-module tb_srch_job \
 	  --timescale 1ns/1ps -Wno-WIDTHTRUNC +define+FTH_SRCH_PROOF_SIZE -CFLAGS -O1 \
 	  --Mdir $(BUILD)/formal/sva_tb_srch_job -o tb_srch_job $(FORMAL_SRCH_SVA) \

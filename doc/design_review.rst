@@ -204,11 +204,12 @@ error in either half behave as the notes state. The faults below were shown.
        candidates a load takes about 136 cycles. This was already so before
        the split.
      - high
-     - Not fixed. A bank can serve one load read per half and cycle now,
-       which would halve the contention, or a free frame could load its
-       channel memory before dispatch. README lists it as a known issue.
-     - Not yet written: a latency test with four loads of different
-       candidates from one bank.
+     - Fixed. Each bank is now eight one-macro sub-banks by word address,
+       with the same 16 macros, and each load port reads ahead from a window
+       of eight words, taking whichever of its next words sits in a free
+       sub-bank (``design.rst``, fth_llr, Loads).
+     - ``tb_llr`` four-loads phase, idle and while the bank fills, and
+       ``tb_top`` test ``perf_load_contention`` (``make test-top_perf``).
    * - C2
      - A batch in falling level order (AL 16, then AL 1, then another
        candidate) stalls ingest. The AL 1 candidate fills the second
@@ -217,9 +218,12 @@ error in either half behave as the notes state. The faults below were shown.
        cycles. Rising order never stalls. This was already so before the
        split.
      - medium
-     - Not fixed. README lists it as a known issue against the one beat per
-       cycle of ``interface.rst``.
-     - Not yet written: an ingest-rate test with levels mixed in one batch.
+     - Fixed. A beat that no later beat of its candidate adds to writes its
+       word, or the sum, straight to the bank, so nothing is left to drain
+       when a candidate ends and the next one never waits
+       (``design.rst``, fth_llr, Storage).
+     - ``tb_llr`` level-order phase and ``tb_top`` test ``ingest_levels``
+       (``make test-top_main``).
    * - C3
      - The notes gave four sibling loads one cycle apart as 40 cycles each,
        which the stated rules cannot give.
@@ -243,3 +247,60 @@ error in either half behave as the notes state. The faults below were shown.
        ``a_urgent_granted`` of ``fth_llr_stage`` bound the drain queue and
        the write waits. No assertion bounds the waits of a load.
      - ``tb_llr`` rate and bit-flip cases.
+
+Review of the sub-banks
+-----------------------
+
+The fix of C1 and C2 replaced the halves and the drain queue with eight
+sub-banks a bank, a read-ahead window in each load port and direct writes
+of each finished word (``design.rst``, fth_llr). It was reviewed from the
+notes and the RTL of fth_llr by a reviewer who had no part in it, with a
+cycle model of the read allocation that gives the notes' load times. Four
+loads and an AL 16 ingest in one bank never collide, a load never reads a
+word before its candidate's event, a close in mid-candidate lets no late
+write land after the release, a bad candidate in the middle of an AL 16 sum
+leaves nothing behind that a later candidate adds to, and ingest never waits
+for the accumulator or the banks. One case was left open: a close in the
+cycle of the beat that ends the same batch lets the end walk send
+CAND_LLR_ERROR events after the close, and its handling in fth_srch was not
+checked. The faults below were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - D1
+     - Four loads of four AL 16 candidates of one bank are asked by ports 0,
+       3, 1 and 2 at cycles 6, 6, 7 and 10, while an AL 4 and then an AL 1
+       candidate of the same batch stream into that bank with idle cycles.
+       The writes take the sub-banks that the four windows want, and the
+       rotating read order lets one load lose cycles that its window cannot
+       win back, so it ends after 48 cycles, past the 46 that ``tb_llr``
+       allows. No bound had been derived. The top level still holds
+       (879 - 40 + 48 = 887 cycles).
+     - medium
+     - LOAD_FIX
+     - LOAD_TEST
+   * - D2
+     - The notes said that an uncorrectable error in a bank word can touch
+       four beats at N = 128. A word holds four sub-blocks there, but at
+       most three beats take from one word (two at N = 256).
+     - low
+     - Corrected in the notes.
+     - ``tb_llr`` bit-flip phase, which predicts the error beats from the
+       model.
+   * - D3
+     - At N = 128 and 256 a load reads some bank words twice, and siblings
+       no longer share reads, so one double flip in a word that four
+       siblings load adds 8 to CNT_UNC_LLR. The interface did not say what
+       is counted, so a model written from it would expect 1.
+     - low
+     - ``interface.rst`` now says that the counters count reads.
+     - Not yet written: a counter check for a flipped word loaded by
+       siblings at N = 128.
+
