@@ -179,32 +179,27 @@ results:
   its only other end under 0.3 ns is the APB read from `i_paddr` to
   `o_prdata` (0.274 ns). fth_top with four engines has not been
   synthesized again, and its timing step needs about 12 GB of memory.
-- Only fth_ras has a finished layout (`make pnr DESIGN=fth_ras`). The
-  layouts of fth_path, fth_csr, fth_dma, fth_llr and fth_pe_wide_mem had
-  not finished when these notes were written. The runs of fth_pe_psum,
-  fth_crc_proof, fth_crc_buf and of the submodules of fth_frz, fth_srch,
-  fth_enc and fth_rm have not been started, and most of those submodules
-  have not been synthesized on their own, so their sizes are not known.
-- The leaf statistics and eight-key sort (`fth_pe_leaf`, 56,809 cells) and
-  the proof-size engine (`fth_pe_proof`, 95,053 cells, both from `make
-  synth`) are past the 40,000 cells of a layout run, so the leaf sort at
-  list size 8 and the engine modules outside fth_path, fth_pe_wide_mem and
-  fth_crc_buf have no layout run.
+- Layout (`make pnr`) is unfinished after two rounds of runs. Only fth_ras
+  has a finished layout. The leaf statistics and eight-key sort
+  (`fth_pe_leaf`, 56,809 cells at list size 8) ran alone from the start of
+  a round and reached detailed routing with setup met after global routing
+  (+0.006 ns at WC, no hold violation, 61,798 cells with 4,180 hold
+  buffers, 41 % utilization), but its first routing pass was half done after
+  65 minutes on a machine that other jobs loaded to 15 to 30, and the run
+  was stopped there, so it has no DRC count or corner report. The runs of
+  fth_path, fth_csr, fth_dma and fth_pe_wide_mem were started in the first
+  round and fth_csr again in the second, and none finished. The runs of
+  fth_pe_psum, fth_crc_proof, fth_crc_buf and of the submodules of fth_frz,
+  fth_srch, fth_enc and fth_rm have never been started, and most of those
+  submodules have not been synthesized on their own. fth_llr has grown to
+  81,134 cells with its sub-banks, past the size of a run, and has no
+  submodule runs yet. The proof-size engine (`fth_pe_proof`, 95,053 cells)
+  is past the size of a run too, so the engine modules outside fth_path,
+  fth_pe_leaf, fth_pe_wide_mem and fth_crc_buf have no layout run.
 - A path split between two layout runs with logic on both sides of the
   boundary is timed only before placement, because each run gives 0.75 of
   the period to its own part (`doc/design.rst`, "Layout").
 - PE regrouping while fewer than eight paths live is not built.
-- Engine loads of different candidates from one bank take turns on its
-  single load read per cycle. Two idle engines that take AL 8 hypotheses of
-  two candidates at once lengthen the first load by about 31 cycles, which
-  takes dispatch to result past 900 cycles, and four such loads take about
-  136 cycles each. This was found by reading the notes and is not measured
-  (`doc/design_review.rst`, C1).
-- A batch whose candidates fall in aggregation level (AL 8 or 16 followed by
-  AL 1) stalls ingest for up to 25 cycles while the staging half of the
-  large candidate drains, against one beat per cycle at every level in
-  `doc/interface.rst`. This was found by reading the notes and is not
-  measured (`doc/design_review.rst`, C2).
 - Started from X, the `fth_top_e1` netlist leaves reset with WLAST of the
   AXI manager and TLAST of the coded-bit stream unknown in every cycle
   checked, while WVALID and TVALID are 0 (`make netlist-reset`). Their
