@@ -3630,11 +3630,11 @@ fth_crc_buf      18,449  0       2,159        +1.216 ns  ``i_push_valid[0]`` to 
 ===============  ======  ======  ===========  =========  ===================================
 
 fth_pe_leaf is past 40,000 cells and has no submodule to split it by (its
-one submodule is a FIFO), and the proof-size engine is past it as well.
-Neither run is queued, so the leaf sort at list size 8 and the engine
-modules outside the runs above have no layout. The other submodule runs
-have not been synthesized on their own, so their cell counts are not known
-yet, and a submodule past 40,000 cells would have to be split again.
+one submodule is a FIFO), but a run of about 60,000 cells fits the memory
+of this machine when it runs alone, so it is laid out whole. The
+proof-size engine is past that size. The other submodule runs have not been
+synthesized on their own, so their cell counts are not known yet, and a
+submodule past 40,000 cells would have to be split again.
 
 Port budget
 ~~~~~~~~~~~
@@ -3689,16 +3689,24 @@ fth_ras   5,533   708.0      40.7 %  0       +1.121 ns  +0.030 ns  +1.562 ns  +0
   threads instead of four. The routing step then took 71 minutes and the
   rest of the flow 9 minutes.
 
-These runs have not finished and have no figures yet:
+These runs have not finished and have no figures of the routed design:
 
-- ``fth_path``, in detailed routing, with no setup or hold violation after
-  the repairs of global routing (1,207 hold buffers were added after clock
-  tree synthesis);
-- ``fth_csr`` and ``fth_dma``, in turn, with the detailed routing of
-  fth_csr held until that of fth_path ends, to keep the two routers within
-  the memory of the machine;
-- ``fth_llr`` and ``fth_pe_wide_mem``, queued behind ``fth_path``.
+- ``fth_pe_leaf`` ran alone from the start of its round, on the RTL of the
+  synthesis figures above. After global routing and its repairs it met setup
+  at WC with +0.006 ns (16 endpoints on the leaf keys and statistics had
+  failed by up to 0.045 ns before the repair) and had no hold violation.
+  It had 61,798 cells, 4,180 of them hold buffers from clock tree
+  synthesis, in 7,171 um2 at 41 % utilization. The steps to global routing
+  took 78 minutes and peaked at 1.7 GB. The first pass of detailed routing
+  was half done after 65 minutes, at 14 GB, on a machine that other jobs
+  loaded to 15 to 30, and the run was stopped there. It has no DRC count and
+  no corner report.
+- ``fth_path``, ``fth_csr`` and ``fth_dma`` were started in the first
+  round, with ``fth_llr`` and ``fth_pe_wide_mem`` queued behind them, and
+  ``fth_csr`` again in the second, which was stopped in placement to leave the cores to
+  ``fth_pe_leaf``. In the first round ``fth_path`` reached detailed routing
+  with no setup or hold violation after the repairs of global routing.
 
-The runs of ``fth_pe_leaf``, ``fth_pe_proof``, ``fth_pe_psum``,
-``fth_crc_proof``, ``fth_crc_buf`` and of the submodules of fth_frz,
-fth_srch, fth_enc and fth_rm have not been started.
+The runs of ``fth_pe_proof``, ``fth_pe_psum``, ``fth_crc_proof``,
+``fth_crc_buf`` and of the submodules of fth_frz, fth_srch, fth_enc and
+fth_rm have not been started.
