@@ -245,13 +245,15 @@ the four dispatches come together and take 1,039 to 1,145 cycles. With the
 program compiled beforehand, each hypothesis is dispatched 40 cycles after
 its candidate ends and takes 961 (AL 8) or 973 (AL 16) cycles, although its
 first instruction comes 73 to 85 cycles after dispatch, close to the lone
-load's.
+load's. The queue probe counts 0, 77 and 4 instruction-supply stall cycles
+in the three runs, so the program store explains little of the excess.
 
-In ``ingest_levels`` every stall falls before the third beat of a
-candidate that follows a fall in level, or another candidate after such a
-fall. The longest are 25 cycles after AL 16 then AL 1 and 18 cycles after
-AL 8 then AL 2, and a batch that begins after the previous batch fell
-stalls at its own start. Batches rising in level never stall.
+In ``ingest_levels`` every gap comes before the third beat of the
+candidate after a fall in level, that is, after a candidate of a lower
+level than the one before it. A fall at the end of one batch stalls the
+start of the next. The longest gaps are 25 cycles after AL 16 or 8 then
+AL 1, and 18 cycles after a fall to AL 2. Over a batch the port takes 0.825
+to 0.932 beats per cycle.
 
 Running
 ~~~~~~~
