@@ -163,12 +163,12 @@ hand-made descriptors, beats and decode results.
      - passes on seed 1, 99 % or 100 % of cycles in every batch
        (``make test-top_main``)
    * - ``ingest_levels``
-     - Pairs of batches whose levels fall and rise within the batch (16, 1,
-       16, 2, 8, 1 and 16 followed by seven AL 1, each repeated, levels
-       rising then falling, falling only, two short batches and two random
-       orders of 32 candidates), both bound before their beats go out at
-       full rate while engines load from the bank being filled. After its
-       first beat a batch must take a beat in every cycle. Each gap is
+     - Eight batches whose levels fall and rise within the batch: 16, 1,
+       16, 2, 8, 1 repeated, AL 16 and seven AL 1 repeated, 1 up to 16 and
+       back, 16 down to 1 repeated, two short batches and two random orders
+       of 32 candidates. Each pair is bound before its beats go out at full
+       rate while engines load from the bank being filled. After its first
+       beat a batch must take a beat in every cycle, and each gap is
        reported with the candidate it falls in and the one before it.
      - ``interface.rst`` LLR ingest, design review C2
      - fails on seed 1 in every batch, 0.825 to 0.932 beats per cycle.
