@@ -1017,6 +1017,8 @@ class fth_top_tests;
     level_queue_t orders[$];
     level_queue_t levels;
     bit [AL_W-1:0] all_levels[] = '{AL_1, AL_2, AL_4, AL_8, AL_16};
+    fth_rng rng;
+    rng = new(env.seed, 300);  // same orders whatever ran before
     env.llr.stall_percent = 0;
     env.begin_test();
     perf_tests.start_probes();
@@ -1035,7 +1037,7 @@ class fth_top_tests;
     // Random orders over every level
     repeat (2) begin
       levels = {};
-      repeat (32) levels.push_back(all_levels[env.rng.range(0, 4)]);
+      repeat (32) levels.push_back(all_levels[rng.range(0, 4)]);
       orders.push_back(levels);
     end
 
