@@ -77,6 +77,11 @@ module tb_llr;
     end
   end
 
+  // PROBES
+  // The directed load phase lines the rotating read turn up with its stream.
+  assign bus.wr_next   = dut.wr_next[0];
+  assign bus.load_turn = int'(dut.u_load.turn_r);
+
   // TEST SEQUENCE
   initial begin
     tb_env env;

@@ -49,6 +49,10 @@ interface tb_llr_if
   logic                             log_ready;
   fth_log_word_t                    log_word;
 
+  // Probes of the load read allocation
+  logic           [  SUB_BANKS-1:0] wr_next;  // bank 0
+  int                               load_turn;
+
   // Backdoor bit flips, served by the testbench top
   int                               door_bank;
   int                               door_addr;

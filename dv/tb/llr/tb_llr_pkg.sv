@@ -233,6 +233,8 @@ package tb_llr_pkg;
     tb_rng rng;
     tb_beat_t queue[$];
     int stall_percent;
+    int gaps[$];  // idle cycles after each accepted beat, ahead of stalls
+    int gap_left;
     bit holding;
     longint accepted;
     longint first_cycle;
@@ -245,8 +247,10 @@ package tb_llr_pkg;
     endfunction
 
     function void clear();
-      queue   = {};
-      holding = 1'b0;
+      queue    = {};
+      gaps     = {};
+      gap_left = 0;
+      holding  = 1'b0;
     endfunction
 
     function void restart_count();
@@ -263,6 +267,7 @@ package tb_llr_pkg;
       if (vif.tvalid && vif.tready) begin
         void'(queue.pop_front());
         holding = 1'b0;
+        if (gaps.size() != 0) gap_left = gaps.pop_front();
         accepted++;
         if (first_cycle < 0) first_cycle = cycle;
         last_cycle = cycle;
@@ -270,7 +275,10 @@ package tb_llr_pkg;
     endfunction
 
     function void drive();
-      if (!holding && queue.size() != 0 && !rng.chance(stall_percent)) holding = 1'b1;
+      if (!holding && queue.size() != 0) begin
+        if (gap_left > 0) gap_left--;
+        else if (!rng.chance(stall_percent)) holding = 1'b1;
+      end
       vif.tvalid = holding;
       if (holding) begin
         vif.tdata = queue[0].data;
@@ -333,6 +341,7 @@ package tb_llr_pkg;
     tb_board board;
     tb_env env;
     tb_job job;
+    tb_job own[$];  // jobs for this engine alone, taken ahead of the pool
     bit busy;
     bit requesting;
     bit loading;
@@ -362,6 +371,7 @@ package tb_llr_pkg;
       busy = 1'b0;
       requesting = 1'b0;
       loading = 1'b0;
+      own = {};
       beats = {};
       errs = {};
     endfunction
@@ -430,11 +440,11 @@ package tb_llr_pkg;
     endfunction
 
     function void drive();
-      if (!busy && env.pool.size() != 0) begin
+      if (!busy && (own.size() != 0 || env.pool.size() != 0)) begin
         if (delay > 0) begin
           delay--;
         end else begin
-          job = env.pool.pop_front();
+          job = (own.size() != 0) ? own.pop_front() : env.pool.pop_front();
           busy = 1'b1;
           requesting = 1'b1;
           delay = rng.range(0, delay_max);
@@ -524,7 +534,7 @@ package tb_llr_pkg;
 
     function bit loads_idle();
       if (pool.size() != 0) return 1'b0;
-      foreach (engines[j]) if (engines[j].busy) return 1'b0;
+      foreach (engines[j]) if (engines[j].busy || engines[j].own.size() != 0) return 1'b0;
       return 1'b1;
     endfunction
 
