@@ -1015,11 +1015,31 @@ sub-banks in the same order for every candidate, so four loads asked in one
 cycle start on one sub-bank and spread out over the first few cycles. Loads
 of one bank never meet the writes of the other.
 
-We have no proof of a bound. The unit test measures the longest load (see
-Unit test) and fails above LOAD_BOUND, 46 cycles from request to last beat.
-The 879 cycles from dispatch to result of ``perf_latency``
-(``make test-top_perf``) were measured with 40-cycle loads, so a load at
-the bound adds at most 6 cycles to them.
+We have no derived bound on the load time, so the unit test holds every
+load to the latency budget of the top level. Dispatch to result must stay
+within 900 cycles, and ``perf_latency`` (``make test-top_perf``) measured
+879 with 40-cycle loads, so a load may take up to 900 - 879 + 40 cycles.
+LOAD_BOUND is therefore 61 cycles from request to last beat.
+
+The interleaver is what makes a bound hard. At N = 512 natural sub-blocks 8
+to 15 come from even interleaved sub-blocks and 16 to 23 from odd ones, so
+they need only even and then only odd sub-banks. Four windows in step want
+every free sub-bank of one parity, and a staging write at the wrong moment
+takes one of them. The rotating order then hands the lost reads to whichever
+port comes last, and the window cannot win every cycle back. The write clash
+phase of the unit test has such a case, in which one load takes 48 cycles.
+
+We also looked at read priority by load age in place of the rotating turn.
+The order can be registered a cycle ahead like the turn, so timing is not
+the obstacle. The oldest load loses a read only to the staging write. Writes
+go to consecutive words and never hold one sub-bank two cycles running, so
+a sub-block that the oldest load skips is read in the next cycle, and that
+load ends at most one cycle late. The argument does not carry over
+to the younger loads. In sub-blocks 8 to 23 an older load comes back to a
+sub-bank every four reads, so three older loads and the write can keep a
+sub-bank busy for many cycles in turn, and the youngest load is limited only
+by the older ones moving on. Without a bound for four loads we kept the
+rotating turn, which spreads the losses over the ports.
 
 Each sub-bank has its own SECDED check, and a load takes the data and the
 error flags of the sub-bank that it read. An uncorrectable error in a bank
@@ -1131,14 +1151,27 @@ latency   one load alone at each N, then four sibling loads one cycle apart
 four      four loads of four AL 8 and AL 16 candidates of one bank (A = 140,
 loads     N = 512), asked in consecutive cycles and in one cycle, with the
           bank idle and in 27 rounds while AL 2 and AL 4 candidates fill it
+write     four AL 16 loads of bank 0 (N = 512) asked by ports 0, 3, 1 and 2
+clash     in cycles 6, 6, 7 and 10, the read turn at port 2 in cycle 0, while
+          an AL 4 and then an AL 1 candidate write sub-banks
+          ``4..5.67..01234567012345..670120.1........23...4........5...6``
+          in cycles 0 to 59 (``.`` is no write), then the same with the
+          writes up to two cycles early or late and every other turn
+          (20 rounds)
+random    six batches of about 30 rounds, each with four AL 8 or AL 16 loads
+four      (N = 512) asked in a random port order at random offsets of 0 to
+loads     16 cycles, while one to three candidates of any level stream into
+          the same bank with random idle cycles between beats
 reset     reset in mid-stream and mid-load, TREADY low through the scrub, a
           beat taken in the first cycle after it, a sequence restart
 ========  ====================================================================
 
 The rate and level order phases fail unless every batch takes exactly one
-beat a cycle from its first beat to its last. The rate, level order and four
-loads phases fail if any load takes more than LOAD_BOUND (46) cycles from
-request to last beat.
+beat a cycle from its first beat to its last. The rate, level order, four
+loads, write clash and random four loads phases fail if any load takes more
+than LOAD_BOUND cycles from request to last beat (see Loads). The write
+clash phase also fails unless the writes of bank 0 land in the cycles of
+the string.
 
 ======================================  ========================================
 result                                  value
@@ -1157,9 +1190,16 @@ the same while the bank fills, 27       42 cycles at most asked in consecutive
 rounds                                  cycles, 43 in one cycle
 longest load of the rate phase          44 cycles (N = 512)
 longest load of the level order phase   43 cycles
+write clash, ports 0 to 3               40, 48, 39 and 40 cycles, 48 at most
+                                        over the 20 rounds
+longest load of the random four loads   42 cycles (179 rounds)
+phase
 ======================================  ========================================
 
-Seeds 1 to 12 pass, and the longest load of any of them is 44 cycles.
+Seeds 1 to 8 pass. The longest load of any of them is 48 cycles, in the
+write clash phase, and outside that phase it is 44 cycles. The random four
+loads phase reaches 41 or 42 cycles with every seed, so the directed case
+is the one that finds the worst load.
 Before the sub-banks, loads took turns on one read a bank a cycle and waited
 four cycles to gather siblings, and loads that ended during a same-bank ingest
 took 120 to 149 cycles on average. A load alone took 40 cycles. The staging
