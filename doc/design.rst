@@ -1044,8 +1044,8 @@ rotating turn, which spreads the losses over the ports.
 Each sub-bank has its own SECDED check, and a load takes the data and the
 error flags of the sub-bank that it read. An uncorrectable error in a bank
 word sets ``o_load_err`` on every beat that takes an LLR from that word. At
-N = 512 that is one beat, and at N = 128 a word holds four sub-blocks and
-can touch four beats. An uncorrectable error in the accumulator makes the
+N = 512 that is one beat. At N = 128 a word holds four sub-blocks, which go
+to at most three beats, and at N = 256 a word feeds at most two. An uncorrectable error in the accumulator makes the
 candidate's event ``CAND_MEM_ERROR``.
 
 Search interface
@@ -1222,17 +1222,20 @@ left to the placed design) gives these figures.
 ==================================  ======================================
 result                              value
 ==================================  ======================================
-standard cells                      81,134
+standard cells                      80,897
 macros                              16 fakeram7_256x256 (sub-banks) and 3
                                     fakeregfile_32x46 (accumulator)
-area                                55,140.1 um2, 10,145.7 in cells
-worst setup slack, slow corner      +0.356 ns, no failing endpoint, none
-                                    under 0.3 ns
-worst path                          ``u_load.slot_word_r`` through the
-                                    read choice of the four ports to
-                                    ``u_load.rd_addr_r``, 42 cells
-run time                            13 min 24 s
+area                                55,108.9 um2, 10,114.5 in cells
+worst setup slack, slow corner      +0.276 ns, no failing endpoint, 43
+                                    endpoints under 0.3 ns
+worst path                          ``u_load.head_r`` through the read
+                                    choice of the four ports to
+                                    ``u_load.o_rd_addr``, 45 cells
 ==================================  ======================================
+
+An earlier run on the RTL before the declarations of ``fth_llr_load`` were
+regrouped gave 81,134 cells and +0.356 ns with no endpoint under 0.3 ns. We
+did not look into the difference.
 
 Before the sub-banks and the single accumulator the unit had 37,913 cells,
 16 fakeram7_256x256 and 6 fakeregfile_32x46 macros and 50,278.5 um2
@@ -3327,8 +3330,8 @@ unit      cells    area (um2)    macros  WC slack   failing   run time
 fth_frz   94,997   26,453        4       0.897 ns   0         7 min 36 s
                    (12,905 in
                    cells)
-fth_llr   81,134   55,140        19      0.356 ns   0         13 min 24 s
-                   (10,146 in
+fth_llr   80,897   55,109        19      0.276 ns   0         not
+                   (10,115 in                                       recorded
                    cells)
 fth_csr   25,193   3,431         0       0.478 ns   0         55 s
 fth_dma   40,685   5,679         0       0.742 ns   0         1 min 48 s
@@ -3352,7 +3355,7 @@ fth_top   3,303,   596,705       115     0.109 ns   0         24 min
 unit      worst path (cells of logic)
 ========  ==================================================================
 fth_frz   i_prog_cancel_valid[0] to o_prog_data[100] (10)
-fth_llr   u_load.slot_word_r to u_load.rd_addr_r (42)
+fth_llr   u_load.head_r to u_load.o_rd_addr (45)
 fth_csr   i_paddr[10] to o_prdata[1] (18)
 fth_dma   i_esr[9] to o_sstat_ready (12)
 fth_srch  i_scand[12] to u_accept.hyp_count_r[8] (23)
@@ -3641,7 +3644,7 @@ fth_rm_fbuf,
 fth_rm_drain
 ================  ===========================  ==============================
 
-fth_llr grew to 81,134 cells with its eight sub-banks a bank and the load
+fth_llr grew to 80,897 cells with its eight sub-banks a bank and the load
 windows (``fth_llr``, Synthesis), so it is now past the size of a run and
 needs submodule runs, which are not configured yet. Its one run of the old
 structure never finished.

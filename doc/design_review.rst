@@ -284,8 +284,14 @@ checked. The faults below were shown.
        allows. No bound had been derived. The top level still holds
        (879 - 40 + 48 = 887 cycles).
      - medium
-     - LOAD_FIX
-     - LOAD_TEST
+     - Not fixed in the RTL. Read priority by load age bounds the oldest
+       load but not the younger ones, so the rotating turn stays and no
+       bound is derived. ``tb_llr`` now holds every load to 61 cycles, the
+       latency budget of the top level (900 - 879 + 40), and the notes say
+       that this is a budget and not a bound.
+     - ``tb_llr`` write-clash phase (the case above, 48 cycles at most over
+       seeds 1 to 8) and random four-load phase, and ``tb_top`` test
+       ``perf_load_contention``.
    * - D2
      - The notes said that an uncorrectable error in a bank word can touch
        four beats at N = 128. A word holds four sub-blocks there, but at

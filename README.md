@@ -192,7 +192,7 @@ results:
   fth_pe_psum, fth_crc_proof, fth_crc_buf and of the submodules of fth_frz,
   fth_srch, fth_enc and fth_rm have never been started, and most of those
   submodules have not been synthesized on their own. fth_llr has grown to
-  81,134 cells with its sub-banks, past the size of a run, and has no
+  80,897 cells with its sub-banks, past the size of a run, and has no
   submodule runs yet. The proof-size engine (`fth_pe_proof`, 95,053 cells)
   is past the size of a run too, so the engine modules outside fth_path,
   fth_pe_leaf, fth_pe_wide_mem and fth_crc_buf have no layout run.
