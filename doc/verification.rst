@@ -171,9 +171,9 @@ hand-made descriptors, beats and decode results.
        beat a batch must take a beat in every cycle, and each gap is
        reported with the candidate it falls in and the one before it.
      - ``interface.rst`` LLR ingest, design review C2
-     - fails on seed 1 in every batch, 0.825 to 0.932 beats per cycle.
-       A fall in level stalls the port, up to 25 cycles (``make
-       test-top_main``)
+     - passes on seed 1, 1.000 beats per cycle and no gap in every batch
+       (``make test-top_main``). On the RTL before the sub-banks it failed
+       in every batch, 0.825 to 0.932 beats per cycle.
    * - ``reset``
      - Reset during a running batch, an ID read in the first cycle after
        reset, SCRUB_BUSY, a doorbell during the scrub, no descriptor fetch or
@@ -215,9 +215,10 @@ hand-made descriptors, beats and decode results.
        ``perf_latency``, results are checked against the model, and each
        must be at most 900 cycles.
      - latency target, design review C1
-     - fails on seed 1, 972 to 1,057 cycles landed, 1,039 to 1,145
-       streaming and 961 to 973 with the program compiled
-       (``make test-top_perf``)
+     - fails on seed 1, 876 to 961 cycles landed, up to 1,052 streaming and
+       up to 959 with the program compiled (``make test-top_load``, a
+       known issue). On the RTL before the sub-banks it gave 972 to 1,057,
+       1,039 to 1,145 and 961 to 973.
    * - ``perf_supply``
      - Instruction-supply stall cycles of the engine-bound run, counted from
        the program queues of the frames through probes.
@@ -236,24 +237,30 @@ level, and 2,223 instruction-supply stall cycles in 61,291 frame cycles
 (3.6 %).
 
 With four loads from one bank, dispatch to result misses 900 cycles in
-every run of ``perf_load_contention``. When the four loads start together
-after every LLR has landed, the frames take their first instruction 166
-cycles after dispatch (73 for a lone load in ``perf_latency``), and the
-results come 972, 1,000, 1,028 and 1,057 cycles after dispatch. While the
-bank is still being filled and the program is compiled during the batch,
-the four dispatches come together and take 1,039 to 1,145 cycles. With the
-program compiled beforehand, each hypothesis is dispatched 40 cycles after
-its candidate ends and takes 961 (AL 8) or 973 (AL 16) cycles, although its
-first instruction comes 73 to 85 cycles after dispatch, close to the lone
-load's. The queue probe counts 0, 77 and 4 instruction-supply stall cycles
-in the three runs, so the program store explains little of the excess.
+every run of ``perf_load_contention``, on the RTL before the sub-banks and
+after them. Before them, when the four loads started together after every
+LLR had landed, the frames took their first instruction 166 cycles after
+dispatch (73 for a lone load in ``perf_latency``), and the results came
+972, 1,000, 1,028 and 1,057 cycles after dispatch.
 
-In ``ingest_levels`` every gap comes before the third beat of the
-candidate after a fall in level, that is, after a candidate of a lower
-level than the one before it. A fall at the end of one batch stalls the
-start of the next. The longest gaps are 25 cycles after AL 16 or 8 then
-AL 1, and 18 cycles after a fall to AL 2. Over a batch the port takes 0.825
-to 0.932 beats per cycle.
+With the sub-banks every frame takes its first instruction 70 to 75 cycles
+after dispatch in all three runs, as a lone load does, so the loads no
+longer explain the excess. In the landed run the results still come 876,
+904, 933 and 961 cycles after dispatch, about 28 cycles apart in dispatch
+order, with no instruction-supply stall. While the bank fills, with the
+program compiled during the batch, the four take 961 to 1,052 cycles, and
+with the program compiled beforehand, each dispatched about 9 cycles after
+its candidate ends, they take up to 959. We have not traced the excess.
+Something that the four engines share after the load holds them in turn, and
+the result path of fth_srch is the first suspect. The case runs as its own
+group, ``make test-top_load``, which ``make test`` reports as a known
+failure.
+
+In ``ingest_levels`` on the RTL before the sub-banks every gap came before
+the third beat of the candidate after a fall in level, up to 25 cycles after
+AL 16 or 8 then AL 1, and a batch took 0.825 to 0.932 beats per cycle. With
+the direct bank writes every batch takes a beat in every cycle after its
+first.
 
 Running
 ~~~~~~~
