@@ -225,16 +225,20 @@ hand-made descriptors, beats and decode results.
      - design review 9
      - passes on seed 1 (``make test-top_perf``)
 
-The throughput test measured 4,701 cycles from the last LLR until the 64
+The throughput test measured 4,510 cycles from the last LLR until the 64
 hypotheses finished (4,839 before the LLR banks were split into halves), and
-947 cycles from the last LLR to the record write of one worst code.
+915 cycles from the last LLR to the record write of one worst code (947
+before the sub-banks).
 
-The ``perf`` tests give 9,402 cycles from the last LLR to the last record in
-the engine-bound case (a second frame takes up to 1,481 cycles from dispatch
-to result), 7,388 cycles for the mixed batch with a cold store, 879 cycles
+The ``perf`` tests give 9,220 cycles from the last LLR to the last record in
+the engine-bound case (a second frame takes up to 1,326 cycles from dispatch
+to result), 7,476 cycles for the mixed batch with a cold store, 876 cycles
 from dispatch to result for A = 140 at AL 8 and at AL 16 through the top
-level, and 2,223 instruction-supply stall cycles in 61,291 frame cycles
-(3.6 %).
+level, and 2,150 instruction-supply stall cycles in 61,635 frame cycles
+(3.5 %). These are the figures of the coverage build of the sub-bank RTL.
+Before the sub-banks the same tests gave 4,701, 9,402, 7,388 and 879
+cycles and 3.6 %, so the mixed batch is 88 cycles slower and the rest are
+faster.
 
 With four loads from one bank, dispatch to result misses 900 cycles in
 every run of ``perf_load_contention``, on the RTL before the sub-banks and

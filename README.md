@@ -124,12 +124,15 @@ clause.
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 872 cycles (engine), 879 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
-| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,701 cycles decoding while LLRs arrive, 9,402 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
-| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,388 cycles | `make test-top_perf` (perf_mixed) |
-| instruction-supply stalls in the engine-bound run | none stated | 3.6 % of frame cycles | `make test-top_perf` (perf_supply) |
-| LLR ingest at AL 1, 2, 4, 8 and 16 while four engines load from the bank being filled | 1 beat per cycle | 0.999 to 1.000 beats per cycle | `make test-llr` |
-| LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 99 % or 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
+| dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 872 cycles (engine), 876 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
+| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,510 cycles decoding while LLRs arrive, 9,220 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
+| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,476 cycles | `make test-top_perf` (perf_mixed) |
+| instruction-supply stalls in the engine-bound run | none stated | 3.5 % of frame cycles | `make test-top_perf` (perf_supply) |
+| LLR ingest at AL 1, 2, 4, 8 and 16 and in batches of mixed levels, four engines loading from the bank being filled | 1 beat per cycle | 1.000 beats per cycle | `make test-llr` |
+| LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
+| LLR ingest at the top level, levels falling and rising within a batch, engines loading | 1 beat per cycle after the first beat of a batch | 1.000 beats per cycle in all 8 batches | `make test-top_main` (ingest_levels) |
+| engine load, request to last beat, four loads of four candidates of one bank | 61 cycles, the budget that keeps dispatch to result within 900 (900 - 879 + 40) | 48 cycles at most over seeds 1 to 8 | `make test-llr` |
+| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 to 961 cycles landed, up to 1,052 while the bank fills: missed | `make test-top_load` (perf_load_contention) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
 | doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
