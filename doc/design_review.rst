@@ -204,12 +204,17 @@ error in either half behave as the notes state. The faults below were shown.
        candidates a load takes about 136 cycles. This was already so before
        the split.
      - high
-     - Fixed. Each bank is now eight one-macro sub-banks by word address,
-       with the same 16 macros, and each load port reads ahead from a window
-       of eight words, taking whichever of its next words sits in a free
-       sub-bank (``design.rst``, fth_llr, Loads).
-     - ``tb_llr`` four-loads phase, idle and while the bank fills, and
-       ``tb_top`` test ``perf_load_contention`` (``make test-top_perf``).
+     - The loads are fixed. Each bank is now eight one-macro sub-banks by
+       word address, with the same 16 macros, and each load port reads
+       ahead from a window of eight words, taking whichever of its next
+       words sits in a free sub-bank (``design.rst``, fth_llr, Loads). The
+       latency is not: with the loads as fast as a lone one, four engines
+       started together still give 876 to 961 cycles, about 28 cycles apart
+       in dispatch order, from a shared resource after the load that has
+       not been traced.
+     - ``tb_llr`` four-loads phase, idle and while the bank fills: pass.
+       ``tb_top`` test ``perf_load_contention`` (``make test-top_load``):
+       fails, a known issue.
    * - C2
      - A batch in falling level order (AL 16, then AL 1, then another
        candidate) stalls ingest. The AL 1 candidate fills the second
@@ -223,7 +228,7 @@ error in either half behave as the notes state. The faults below were shown.
        when a candidate ends and the next one never waits
        (``design.rst``, fth_llr, Storage).
      - ``tb_llr`` level-order phase and ``tb_top`` test ``ingest_levels``
-       (``make test-top_main``).
+       (``make test-top_main``): pass, one beat per cycle.
    * - C3
      - The notes gave four sibling loads one cycle apart as 40 cycles each,
        which the stated rules cannot give.

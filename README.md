@@ -203,6 +203,23 @@ results:
   boundary is timed only before placement, because each run gives 0.75 of
   the period to its own part (`doc/design.rst`, "Layout").
 - PE regrouping while fewer than eight paths live is not built.
+- Four idle engines that take hypotheses of four AL 8 and AL 16
+  candidates of one bank at once miss the 900 cycles from dispatch to
+  result: 876, 904, 933 and 961 cycles with every LLR landed, and up to
+  1,052 while the bank is still being filled (`make test-top_load`,
+  perf_load_contention, a known failure). The loads are no longer the
+  cause, because every frame takes its first instruction 70 to 75 cycles
+  after dispatch, as a lone load does. The results come about 28 cycles
+  apart in dispatch order, so a resource that the engines share after the
+  load holds them in turn. It has not been traced (`doc/design_review.rst`,
+  C1).
+- The engine load bound of `tb_llr` (61 cycles, `make test-llr`) is the
+  latency budget of the top level, not a bound derived from the read
+  arbitration. The worst load found is 48 cycles, in a directed case of
+  writes that clash with four loads (`doc/design_review.rst`, D1).
+- The worst mixed batch (`perf_mixed`) takes 7,476 cycles after the last
+  LLR, 88 more than before the sub-banks. It is within its 16,000, but the
+  cause has not been traced. The other throughput figures improved.
 - Started from X, the `fth_top_e1` netlist leaves reset with WLAST of the
   AXI manager and TLAST of the coded-bit stream unknown in every cycle
   checked, while WVALID and TVALID are 0 (`make netlist-reset`). Their
