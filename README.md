@@ -220,6 +220,14 @@ results:
 - The worst mixed batch (`perf_mixed`) takes 7,476 cycles after the last
   LLR, 88 more than before the sub-banks. It is within its 16,000, but the
   cause has not been traced. The other throughput figures improved.
+- A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
+  two-core machine. `make ci` now runs its parts side by side and its C++
+  builds through ccache. From CPU times measured part by part on a loaded
+  machine, a whole run needs about 220 CPU minutes, about 110 minutes on two
+  cores and 30 to 35 on eight. These are estimates: the last whole run of
+  the old arrangement took 51 minutes on eight idle cores, and no whole run
+  of the new one has been timed on an idle machine (Fathom-SCL
+  verification, "Run time in CI").
 - Started from X, the `fth_top_e1` netlist leaves reset with WLAST of the
   AXI manager and TLAST of the coded-bit stream unknown in every cycle
   checked, while WVALID and TVALID are 0 (`make netlist-reset`). Their
