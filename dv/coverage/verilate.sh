@@ -69,9 +69,15 @@ bin_name=$(basename "$bin")
 if [ "$(head -c 4 "$bin_dir/$bin_name" | tr -d '\177')" = "ELF" ]; then
   mv -f "$bin_dir/$bin_name" "$bin_dir/$bin_name.cov"
 fi
+# A run that fails stops in $fatal before it writes its data. Its test
+# reports the failure, so its empty file is removed, and an empty file left
+# behind still means a run that passed without writing its data.
 cat > "$bin_dir/$bin_name" <<EOF
 #!/usr/bin/env bash
 data=\$(mktemp --suffix=.dat "$COVERAGE_DATA/$top.XXXXXX")
-exec "$bin_dir/$bin_name.cov" "\$@" "+verilator+coverage+file+\$data"
+"$bin_dir/$bin_name.cov" "\$@" "+verilator+coverage+file+\$data"
+status=\$?
+[ \$status -eq 0 ] || [ -s "\$data" ] || rm -f "\$data"
+exit \$status
 EOF
 chmod +x "$bin_dir/$bin_name"
