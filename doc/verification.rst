@@ -250,10 +250,10 @@ in the three runs, so the program store explains little of the excess.
 
 In ``ingest_levels`` every gap comes before the third beat of the
 candidate after a fall in level, that is, after a candidate of a lower
-level than the one before it. A fall at the end of one batch stalls the
-start of the next. The longest gaps are 25 cycles after AL 16 or 8 then
-AL 1, and 18 cycles after a fall to AL 2. Over a batch the port takes 0.825
-to 0.932 beats per cycle.
+level than the one before it. A fall across the boundary of two batches
+stalls the later one in the same way. The longest gaps are 25 cycles after
+AL 16 or 8 then AL 1, and up to 18 cycles after a fall to AL 2. Over a
+batch the port takes 0.825 to 0.932 beats per cycle.
 
 Running
 ~~~~~~~
