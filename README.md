@@ -155,14 +155,16 @@ which runs have not finished.
 ## Gate-level tests
 
 The gate-level tests use the netlist of `fth_top_e1`: fth_top with one
-engine (`NUM_ENGINES = 1`), synthesized from the same RTL as the shipped
-four-engine build and joined with the same fth_pe netlist. Their last
-results:
+engine (`NUM_ENGINES = 1`), synthesized from the same RTL as the four-engine
+build and joined with the fth_pe netlist of the same run. The last netlist
+(1,151,845 cells, +0.163 ns at WC before placement) was made from the RTL
+with WLAST and TLAST reset but before the LLR sub-banks, so it does not hold
+today's fth_llr. Its last results:
 
 | target | check | last result |
 |---|---|---|
-| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | FAILED: WLAST of the AXI manager and TLAST of the coded-bit stream are X in all 3,072 cycles checked, while their VALIDs are 0. Every other control output is known, and the scrub ends 2,053 cycles after release. 972 s in Icarus, 4 GB |
-| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | not run on the netlist for lack of time; the RTL run it replays passed (3 hypotheses, 2 detections, 1 encode frame against the model, 3,907 cycles) |
+| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | passed: every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release |
+| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | FAILED: from cycle 2,204, soon after the first descriptor traffic that follows the scrub, AWVALID and WVALID of the AXI manager and TVALID of the coded-bit stream are X in the netlist where the RTL has 0, 5,147 mismatches in 3,905 compared cycles (about 20 minutes in Icarus) |
 | `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed: scrub done 2,053 cycles after release, 3,905 of 3,907 trace cycles compared with no difference |
 
 ## Known issues
@@ -177,10 +179,12 @@ results:
   loaded machine). Its
   319 endpoints under 0.3 ns all lie on the path from the instruction queue
   head of `fth_pe_prog` to the slot reference counts of `fth_pe_ptr`, which
-  has not been changed. fth_top with one engine (`make synth
-  DESIGN=fth_top_e1`, 1,150,237 cells) meets it with the same 0.223 ns, and
-  its only other end under 0.3 ns is the APB read from `i_paddr` to
-  `o_prdata` (0.274 ns). fth_top with four engines has not been
+  has not been changed. The engine was synthesized again with the same result
+  (705,241 cells, 0.223 ns). fth_top with one engine (`make synth
+  DESIGN=fth_top_e1`, 1,151,845 cells, before the LLR sub-banks) meets it
+  with 0.163 ns, on the APB read from `i_paddr` to `o_prdata`, which had
+  0.274 ns in the run before; the cause of the difference was not looked
+  into. fth_top with four engines has not been
   synthesized again, and its timing step needs about 12 GB of memory.
 - Layout (`make pnr`) is unfinished after two rounds of runs. Only fth_ras
   has a finished layout. The leaf statistics and eight-key sort
@@ -228,12 +232,13 @@ results:
   the old arrangement took 51 minutes on eight idle cores, and no whole run
   of the new one has been timed on an idle machine (Fathom-SCL
   verification, "Run time in CI").
-- Started from X, the `fth_top_e1` netlist leaves reset with WLAST of the
-  AXI manager and TLAST of the coded-bit stream unknown in every cycle
-  checked, while WVALID and TVALID are 0 (`make netlist-reset`). Their
-  sources have not been traced, and an unreset payload register is the
-  likely cause. The replay of `net_smoke` on the netlist
-  (`make netlist-test`) has not been run, for lack of time.
+- The replay of `net_smoke` on the `fth_top_e1` netlist (`make
+  netlist-test`) fails. From cycle 2,204, soon after the first descriptor
+  traffic, AWVALID, WVALID and the coded-bit TVALID are X in the netlist
+  while the RTL drives 0. The X has not been traced. A read of an unwritten
+  macro or flop reaching control logic, or the X pessimism of the cell
+  models, are the likely sources. The netlist is from before the LLR
+  sub-banks, so today's fth_llr has not been simulated as a netlist.
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128
   (about 10.7 at E = 64), because its lane group spans at most two short
   columns of the interleaver triangle (`make test-rm`).
