@@ -3323,6 +3323,12 @@ under 0.3 ns, 319 are the engine group of run 4, and the other is the APB
 read path from ``i_paddr[4]`` to ``o_prdata[5]`` with 0.274 ns. The run took
 38 min 46 s, its shell synthesis side by side with the engine run.
 
+A later run of both, on the RTL with WLAST and TLAST reset and before the
+LLR sub-banks, gave the engine 705,241 cells and 0.223 ns again, and
+fth_top_e1 1,151,845 cells and 0.163 ns, its worst path now the APB read
+from ``i_paddr[10]`` to ``o_prdata[2]``. We did not look into why that path
+lost 0.11 ns.
+
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
                                                     ends
