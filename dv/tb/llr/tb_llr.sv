@@ -4,7 +4,7 @@ module tb_llr;
   import fth_llr_pkg::*;
   import tb_llr_pkg::*;
 
-  localparam int TIMEOUT_CYCLES = 5_000_000;
+  localparam int TIMEOUT_CYCLES = 400_000;  // a full run is about 118,000
 
   logic clk;
   tb_llr_if bus (.clk(clk));
