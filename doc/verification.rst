@@ -1201,9 +1201,13 @@ targets with the same seeds, each reporting pass or fail, and merges the data
 of every run with ``verilator_coverage``, then reports line and branch
 coverage per RTL unit and in total. The target is 90 % of the RTL's line
 points and of its branch points after exclusions, with every cover point of
-the test plan reached. ``make coverage`` fails when a test fails, when a run
-leaves no data, when either figure is below 90 % or when a cover point is not
-reached.
+the test plan reached. ``make coverage`` fails when a test of the CI list
+fails, when a run leaves no data, when either figure is below 90 % or when a
+cover point is not reached. The known failures of the Makefile
+(``KNOWN_FAIL``, today ``top_load``) run after the others and are reported,
+but they do not fail the run. A run that fails stops in ``$fatal`` before it
+writes its data, and its empty data file is then deleted, so a failing group
+adds no points.
 
 In CI the tests run only here. ``make test-coverage`` calls ``make
 coverage`` and then repeats the count of passed and failed tests as its last
@@ -1297,7 +1301,7 @@ The file excludes:
   the model uses;
 - twenty functions that are evaluated at elaboration only, for a localparam
   or a generate condition;
-- the default arm of fourteen state machines whose enumeration has an arm
+- the default arm of thirteen state machines whose enumeration has an arm
   for every state;
 - every if or case arm whose statement is a ``return``.
 
@@ -1367,6 +1371,13 @@ We ran ``make coverage JOBS=4`` from an empty coverage build folder on the
 shared eight-core machine. Every one of the 20 test targets passed, and the
 run took 12.5 minutes, of which the ``tb_top`` build took 10.6. The build
 folder holds 4.2 GB.
+
+That run was made before fth_llr was split into sub-banks, and before later,
+smaller changes in most other units, so the tables below and the list of
+uncovered code are figures of that RTL. The model self-tests were left out
+of it then. They now run in the coverage build without coverage, which
+gives 24 test targets, with ``top_load`` run after them as a known failure.
+No line, branch or cover point figures of today's RTL are recorded here.
 
 .. list-table::
    :header-rows: 1
@@ -1455,27 +1466,40 @@ carry no point after exclusions.
 Uncovered code
 ~~~~~~~~~~~~~~
 
-These are the points that no test reaches, largest first. They are the input
-for new tests. None of them is excluded.
+These are the points that no test reached in that run, largest first. They
+are the input for new tests, and none of them is excluded. The line numbers
+are those of today's sources. We moved each point to them by reading the
+changes since the run, so whether a point is still missed is known only from
+a new run. This applies most to fth_llr_ingest, whose store path now also
+takes the first beat of the next batch (``pass_on``).
 
-- ``fth_llr_ingest.sv`` lines 277 to 290: a candidate whose first beat is
-  also its last, and a candidate whose first beat is malformed (TKEEP or
-  TLAST wrong on the first beat). Single arms of the same state machine at
-  lines 232, 242 and 260 are missed as well.
+- ``fth_llr_ingest.sv`` lines 296 to 298 and 303 to 309: a first beat that
+  is good and also the last of its candidate, and a malformed first beat
+  (TKEEP or TLAST wrong). The first case cannot occur. Every value of the
+  AL field gives a candidate of at least 7 beats (``al_beats``), so a first
+  beat with TLAST is malformed and takes the second arm. Single arms at
+  lines 245, 261 and 279 of the same decision were missed as well.
 - ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
   frozen, which becomes a one-bit rate-1 leaf. We have not checked whether
   the walk can reach it.
-- ``fth_pe_seq.sv`` lines 238 and 239: a leaf, rate-0 or header word that
+- ``fth_pe_seq.sv`` lines 242 and 243: a leaf, rate-0 or header word that
   arrives in ``S_RUN``, which gives HYP_PROG_ERROR. No test sends such a
-  program.
-- ``fth_frz.sv`` line 290: a mask short enough to end the compile without
+  program. The ``prog_error`` test of ``tb_engine`` sends unknown opcodes
+  and store errors instead.
+- ``fth_frz.sv`` line 291: a mask short enough to end the compile without
   a walk (``mask_short``).
 - Saturation arms: ``fth_ras`` restart and good-decode streak counters
-  (lines 146 and 147), ``fth_csr`` pending count at 255 (line 412).
-- Single arms in ``fth_crc_buf`` (line 94), ``fth_frz`` (line 96),
-  ``fth_frz_walk`` (lines 179 and 281), ``fth_llr_ingest`` (line 475),
-  ``fth_llr_load`` (line 191), ``fth_ras`` (line 93) and ``fth_srch_prog``
-  (line 200).
+  (lines 147 and 148), ``fth_csr`` pending count at 255 (line 413).
+- Single arms in ``fth_crc_buf`` (line 94), ``fth_frz`` (line 97),
+  ``fth_frz_walk`` (lines 179 and 281), ``fth_llr_ingest`` (line 495),
+  ``fth_ras`` (line 94) and ``fth_srch_prog`` (line 200). Every compile
+  leaves W_HEAD, so the arm missed at ``fth_frz_walk`` line 179 is the wait
+  there, which cannot happen inside fth_frz (see M02 under Mutants).
+
+The run also missed an arm of the old ``fth_llr_load``, in which a load port
+waited for its siblings to gather. That code went with the sub-banks, and
+each load port now has two states. The new load, staging and bank logic of
+fth_llr has not been through a coverage run.
 
 ``fth_rm_walk.sv`` lines 71 to 75 are not a test hole. They are arms whose
 block ends in a ``return`` on a line of its own, which the exclusion pattern
