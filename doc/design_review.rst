@@ -28,7 +28,8 @@ First review
        A memory error or watchdog expiry fails only its hypothesis, whose
        record, log entry and interrupt post within 2,000 cycles.
      - ``tb_top`` tests ``ras_mem_flips``, ``ras_watchdog`` and
-       ``ras_axi_errors``: pass, every error posted within 387 cycles.
+       ``ras_axi_errors`` (``make test-top_ras``): pass on seeds 1 to 3,
+       every error posted within 388 cycles (387 on seed 1).
    * - 2
      - A batch that fails validation or its candidate-table read while its
        LLRs stream either stalls the port or lends its LLRs to the next
@@ -84,31 +85,36 @@ First review
        cycles, and sibling loads queue on one bank port.
      - medium
      - The 900-cycle target applies to an idle engine. Dispatch prefers idle
-       engines, loads run four at once and siblings share one read.
-     - ``tb_engine`` test ``latency`` (idle engine); ``tb_top`` test
-       ``perf_engine_bound`` reports up to 1,481 cycles on a second frame.
+       engines and loads run four at once. Siblings shared one read until
+       the sub-banks, and each load port now reads for itself (row D3).
+     - ``tb_engine`` test ``latency`` and ``tb_top`` test ``perf_latency``
+       (idle engine, 876 cycles); ``tb_top`` test ``perf_engine_bound``
+       reports up to 1,326 cycles on a second frame.
    * - 9
      - Four engines near the leaves need about one instruction per cycle
        each from a one-port store.
      - medium
      - Wide store words and a prefetch FIFO per frame.
      - ``tb_frz`` supply test (0.977 words per cycle to one frame);
-       ``tb_top`` test ``perf_supply`` (3.6 % of frame cycles stalled).
+       ``tb_top`` test ``perf_supply`` (3.5 % of frame cycles stalled).
    * - 10
      - The latency budget was miscounted (split steps, leaf reads, fill).
      - high
-     - Regrouping, leaf work during the producing F or G, folded Comb, a
-       two-cycle split loop. A cycle model precedes the engine RTL.
+     - Leaf work during the producing F or G, folded Comb, a two-cycle
+       split loop. A cycle model precedes the engine RTL. PE regrouping
+       while few paths live is not built, because the target is met
+       without it.
      - ``tb_engine`` test ``latency``: 872 cycles measured, after the leaf
        pipeline registers of the timing fixes. ``make cycles`` models the
-       same 872 cycles (``design.rst``, latency budget).
+       same 872 cycles (design notes, "Latency budget").
    * - 11
      - One wide RAM per frame and stage costs about seven times the macro
        area of its data.
      - medium
      - Stages 7 and 8 are wide macros shared by an engine's two frames, and
        stages 0 to 6 are flops.
-     - ``make synth`` area report: not yet run.
+     - ``make synth DESIGN=fth_pe_wide_mem``: the stage 7 and 8 banks of
+       one engine in 16 macros, 27,083 um2 before placement.
    * - 12
      - Pruning failed paths lets the list refill with CRC-valid paths, so
        noise almost always passes.
@@ -125,8 +131,8 @@ First review
      - Repeated LLRs are summed in a staging accumulator so each bank word is
        written once.
      - ``tb_llr`` ingest rate at every level with four engines loading
-       (0.999 to 1.000 beats per cycle); ``tb_top`` test ``ingest_rate``
-       (99 % or 100 % of cycles at every level).
+       (1.000 beats per cycle); ``tb_top`` test ``ingest_rate``
+       (100 % of cycles in both batches at every level).
 
 Second review
 -------------
@@ -147,7 +153,7 @@ Second review
      - A cycle model of the real instruction lists set the budget before the
        engine RTL. The bit memory is split into even and odd leaves for a
        two-leaf traceback, and R0 metric updates overlap the next operation
-       (``design.rst``, latency budget).
+       (design notes, "Latency budget").
      - ``tb_engine`` test ``latency``: 872 cycles for N = 512, K = 164.
        ``make cycles`` gives the same figure.
    * - B2
@@ -155,21 +161,23 @@ Second review
        batch 4's late LLRs are stored as batch 8's candidates.
      - high
      - TUSER carries a 16-bit batch sequence number, and beats behind the
-       ingest pointer are dropped (``interface.rst``, LLR ingest).
+       ingest pointer are dropped (interface specification, "LLR
+       ingest").
      - ``tb_llr`` sequence rules; ``tb_top`` test ``late_llrs``: passes.
    * - B3
      - After isolated watchdog expiries quarantine all four engines, ready
        hypotheses never dispatch and the batch never completes.
      - high
      - The last working engine is never quarantined, and restart counts
-       clear after GOOD_CLEAR good decodes (``interface.rst``, Errors).
+       clear after GOOD_CLEAR good decodes (interface specification,
+       "Errors").
      - ``tb_top`` test ``ras_quarantine`` and ``tb_ras``: pass.
    * - B4
      - With the error log full, a failed status write is lost from both the
        ring and the log.
      - medium
      - The failed status waits in a holding register and later statuses wait
-       behind it (``interface.rst``, Statuses and ordering).
+       behind it (interface specification, "Statuses and ordering").
      - ``tb_csr`` log-full case.
 
 Review of the bank split
@@ -177,7 +185,7 @@ Review of the bank split
 
 The LLR banks were later split by word parity into two one-port halves, so
 that the drain of the staging accumulator and the engine loads no longer take
-turns on one port (``design.rst``, fth_llr). This change was reviewed from the
+turns on one port (design notes, "fth_llr"). This change was reviewed from the
 notes alone by a reviewer who had no part in it. The arbitration between
 drain writes and load reads held in every case worked: the drain queue never
 holds more than two words, a write waits at most one cycle and a load read
@@ -226,16 +234,17 @@ error in either half behave as the notes state. The faults below were shown.
      - Fixed. A beat that no later beat of its candidate adds to writes its
        word, or the sum, straight to the bank, so nothing is left to drain
        when a candidate ends and the next one never waits
-       (``design.rst``, fth_llr, Storage).
+       (design notes, "fth_llr", "Storage").
      - ``tb_llr`` level-order phase and ``tb_top`` test ``ingest_levels``
        (``make test-top_main``): pass, one beat per cycle.
    * - C3
      - The notes gave four sibling loads one cycle apart as 40 cycles each,
        which the stated rules cannot give.
      - low
-     - The notes now say 40 cycles at most, and why the later siblings take
-       fewer.
-     - ``tb_llr`` latency case.
+     - The notes said 40 cycles at most, and why the later siblings take
+       fewer. With the sub-banks each load port reads for itself, and the
+       notes give 37 cycles at most.
+     - ``tb_llr`` latency phase: pass, 37 cycles at most.
    * - C4
      - The notes gave the new bank macros as about 3 % of fth_top, which is
        their growth, not their share.
@@ -248,17 +257,17 @@ error in either half behave as the notes state. The faults below were shown.
        candidate counts as a queued word. One reading gives a load three
        waits in a row, not two.
      - low
-     - Not fixed in the notes. The assertions ``a_queue_backlog`` and
-       ``a_urgent_granted`` of ``fth_llr_stage`` bound the drain queue and
-       the write waits. No assertion bounds the waits of a load.
-     - ``tb_llr`` rate and bit-flip cases.
+     - Not fixed in the notes of the halves. The sub-banks removed the
+       drain queue with its rule and its assertions, so the case no longer
+       arises. No assertion bounds the waits of a load (row D1).
+     - ``tb_llr`` rate and bit-flip phases.
 
 Review of the sub-banks
 -----------------------
 
 The fix of C1 and C2 replaced the halves and the drain queue with eight
 sub-banks a bank, a read-ahead window in each load port and direct writes
-of each finished word (``design.rst``, fth_llr). It was reviewed from the
+of each finished word (design notes, "fth_llr"). It was reviewed from the
 notes and the RTL of fth_llr by a reviewer who had no part in it, with a
 cycle model of the read allocation that gives the notes' load times. Four
 loads and an AL 16 ingest in one bank never collide, a load never reads a
