@@ -323,13 +323,14 @@ synth:
 # that its depth holds a whole batch. The index selects in fth_srch are wider
 # than the reduced hypothesis and candidate arrays, so WIDTHTRUNC is waived
 # for this build alone.
-FORMAL_SRCH_TASKS := intake groups batch cover
+FORMAL_SRCH_TASKS := intake groups batch cover take take_cover
 FORMAL_SRCH_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv rtl/pkg/fth_if_pkg.sv \
 	rtl/llr/fth_llr_pkg.sv rtl/srch/fth_srch_pkg.sv rtl/top/fth_dma_fifo.sv \
 	rtl/srch/fth_srch_accept.sv rtl/srch/fth_srch_prog.sv rtl/srch/fth_srch_slot.sv \
 	rtl/srch/fth_srch_disp.sv rtl/srch/fth_srch_dil.sv rtl/srch/fth_srch_rank.sv \
 	rtl/srch/fth_srch_rec.sv rtl/srch/fth_srch_sum.sv rtl/srch/fth_srch.sv \
-	dv/formal/fth_srch_job_check.sv dv/formal/fth_srch_job_env.sv dv/formal/tb_srch_job.sv
+	dv/formal/fth_srch_job_check.sv dv/formal/fth_srch_take_check.sv dv/formal/fth_srch_job_env.sv \
+	dv/formal/tb_srch_job.sv
 
 # One sby task t, stopped after limit seconds
 define formal_srch_task
@@ -338,6 +339,7 @@ define formal_srch_task
 	took=$$(( $$(date +%s) - start )); \
 	status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); \
 	if [ "$$status" = PASS ]; then case $$t in *cover) echo "formal: srch_$$t: PASS in $$took s, every cover reached";; \
+	  take*) echo "formal: srch_$$t: PASS in $$took s, proved by k-induction";; \
 	  *) echo "formal: srch_$$t: PASS in $$took s, bounded check to the depth of srch.sby";; esac; \
 	  grep -h "Reached cover" $$dir/logfile.txt | sed 's/.*Reached/  reached/'; \
 	else echo "formal: srch_$$t: FAILED ($${status:-no status}) after $$took s"; \

@@ -373,6 +373,12 @@ module fth_srch_job_check
   a_dispatch_pending :
   assert property (@(posedge i_clk) !i_rst_n || disp_pending);
 `endif
+`ifndef FTH_SRCH_ENGINE
+`ifdef FTH_SRCH_TAKE
+  a_take_kept :
+  assert property (@(posedge i_clk) !i_rst_n || take_kept);
+`endif
+`endif
 `ifdef FTH_SRCH_COVER
   c_failed_status :
   cover property (@(posedge i_clk) i_rst_n && i_stat_take && !accepted_r[stat_tag]);

@@ -467,6 +467,55 @@ module fth_srch_job_env
       .i_stat        (sstat)
   );
 
+  // TAKE INVARIANTS
+  logic [NUM_SLOTS-1:0][MAX_HYPS-1:0]             slot_llr_ok;
+  logic [NUM_SLOTS-1:0][MAX_HYPS-1:0]             slot_sibling;
+  logic [NUM_SLOTS-1:0][MAX_HYPS-1:0][CAND_W-1:0] slot_cand;
+  logic [NUM_SLOTS-1:0]                           slot_ended;
+  logic [NUM_SLOTS-1:0]                           slot_ev_valid;
+  logic [NUM_SLOTS-1:0][  CAND_W-1:0]             slot_ev_cand;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_take_state
+    assign slot_llr_ok[s]   = u_srch.g_slot[s].u_slot.llr_ok_r;
+    assign slot_sibling[s]  = u_srch.g_slot[s].u_slot.sibling_found_r;
+    assign slot_cand[s]     = u_srch.g_slot[s].u_slot.cand_r;
+    assign slot_ended[s]    = u_srch.g_slot[s].u_slot.ended_r;
+    assign slot_ev_valid[s] = u_srch.g_slot[s].u_slot.ev_valid_r;
+    assign slot_ev_cand[s]  = u_srch.g_slot[s].u_slot.ev_cand_r;
+  end
+
+  fth_srch_take_check u_take (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc        (u_srch.alloc),
+      .i_free         (u_srch.slot_free),
+      .i_unbound      (u_srch.unbound),
+      .i_stop         (u_srch.stop),
+      .i_ended        (slot_ended),
+      .i_pend         (slot_pend),
+      .i_llr_ok       (slot_llr_ok),
+      .i_sibling      (slot_sibling),
+      .i_take         (slot_take),
+      .i_cand         (slot_cand),
+      .i_ev_valid     (slot_ev_valid),
+      .i_ev_cand      (slot_ev_cand),
+      .i_requeue_valid(u_srch.requeue_valid),
+      .i_requeue_slot (u_srch.requeue_slot),
+      .i_requeue_hyp  (u_srch.requeue_hyp),
+      .i_resolve_valid(u_srch.resolve_valid),
+      .i_resolve_slot (u_srch.resolve_slot),
+      .i_resolve_hyp  (u_srch.resolve_hyp),
+      .i_pick_valid   (u_srch.u_disp.pick_valid_r),
+      .i_pick_slot    (u_srch.u_disp.pick_slot_r),
+      .i_pick_hyp     (u_srch.u_disp.pick_hyp_r),
+      .i_disp_valid   (u_srch.u_disp.disp_valid_r),
+      .i_disp_slot    (u_srch.u_disp.disp_r.slot),
+      .i_disp_hyp     (u_srch.u_disp.disp_r.hyp),
+      .i_bank_bound   (bank_bound_r),
+      .i_bank_ended   (bank_ended_r),
+      .i_bank_seen    (bank_seen_r)
+  );
+
   // INPUT RULES
   logic sjob_legal;
   logic scand_legal;

@@ -4,6 +4,8 @@ groups: bounded
 batch: bounded
 cover: reach
 batch_cover: reach
+take: proof record_cut
+take_cover: reach record_cut
 
 [options]
 bounded: mode bmc
@@ -14,10 +16,15 @@ cover: mode cover
 cover: depth 14
 batch_cover: mode cover
 batch_cover: depth 32
+take: mode prove
+take: depth 2
+take_cover: mode cover
+take_cover: depth 15
 
 [engines]
 bounded: abc scleanup; scorr; dc2; bmc3
 reach: smtbmc yices
+proof: smtbmc yices
 
 [script]
 intake: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
@@ -25,9 +32,12 @@ groups: read_slang -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D
 cover: read_slang -D FTH_SRCH_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 batch: read_slang -D FTH_SRCH_DEEP -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_BEAT -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=1 -G TAG_W=1 -f files.f
 batch_cover: read_slang -D FTH_SRCH_DEEP -D FTH_SRCH_STEER -D FTH_SRCH_COVER_BATCH -D FTH_SRCH_PROOF_BEAT -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=1 -G TAG_W=1 -f files.f
+take: read_slang -D FTH_SRCH_TAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+take_cover: read_slang -D FTH_SRCH_TAKE -D FTH_SRCH_TAKE_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 prep -top fth_srch_job_env
 cutpoint w:u_srch.u_rec.u_dil.o_* w:u_srch.g_slot*.u_rank.o_* w:u_srch.g_slot*.u_slot.u_prog.o_*
 cutpoint w:u_srch.g_slot*.u_slot.cycles_r w:u_srch.u_accept.cycles_r
+record_cut: cutpoint w:u_srch.u_rec.o_*
 opt_clean
 
 [files]
@@ -47,6 +57,7 @@ rtl/srch/fth_srch_rec.sv
 rtl/srch/fth_srch_sum.sv
 rtl/srch/fth_srch.sv
 dv/formal/fth_srch_job_check.sv
+dv/formal/fth_srch_take_check.sv
 dv/formal/fth_srch_job_env.sv
 
 [file files.f]
@@ -66,4 +77,5 @@ fth_srch_rec.sv
 fth_srch_sum.sv
 fth_srch.sv
 fth_srch_job_check.sv
+fth_srch_take_check.sv
 fth_srch_job_env.sv
