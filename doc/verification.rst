@@ -2387,8 +2387,8 @@ slot asks for its summary only when every hypothesis is resolved and then
 posts the status after the last write response. We check this with the same
 properties in two SymbiYosys harnesses and in a random Verilator testbench.
 
-Unlike the two proofs above, the SymbiYosys part is a set of bounded checks,
-not a proof. The free harness leaves every neighbour free and is checked to
+Unlike the two proofs above, the SymbiYosys part is mostly a set of bounded
+checks. The free harness leaves every neighbour free and is checked to
 12 steps for the intake group and 14 for the others. That reaches the first
 records and dispatches of a batch but no complete legal batch. The batch
 harness takes one batch at a time, with one hypothesis and one engine, and
@@ -2396,14 +2396,17 @@ is checked to 26 steps. That holds a complete legal batch decoded by an
 engine, a host abort, a deadline abort and a requeue, but not the end of a
 requeued batch, which takes 31 steps. Two batches in the slots, sibling
 hypotheses and two engines are therefore checked over whole batches only by
-the testbench.
+the testbench. The exception is a_take_kept, which the take task proves for
+all time at the shipped size (see "Take proof" below).
 
-We tried two ways to an unbounded result and neither decided. ``abc pdr``
+For the other properties we tried two ways to an unbounded result and
+neither decided. ``abc pdr``
 ran for up to 12 minutes on the intake and record groups of the free
 harness, and for 8 minutes on the complete group with one batch at a time,
-one engine and one table beat. We did not try k-induction, which would need
+one engine and one table beat. Proving them by k-induction would need
 invariants that tie the slot, dispatch, record and summary pipelines and the
-stand-ins to the checker. With ``bmc3`` alone the solver time grows by 1.4
+stand-ins to the checker. We wrote such invariants only for a_take_kept, whose cone
+holds neither the record nor the summary pipeline. With ``bmc3`` alone the solver time grows by 1.4
 to 2 times per step, so the batch harness and the signal-correspondence
 pass below are what make 26 steps possible within the limit of a task.
 
@@ -2575,6 +2578,80 @@ Left out of the harnesses:
   is not checked in it.
 - Neither harness reaches the end of a requeued batch within its bounded
   depth.
+
+Take proof
+^^^^^^^^^^
+
+The take task proves a_take_kept by k-induction, so no hypothesis is ever
+dropped in the cycle an engine takes it. It runs the free harness at the
+shipped size. ``fth_pkg`` is read without a proof-size macro (64 candidates
+and 64 hypotheses per batch), and ``fth_srch`` is built with four engines and
+``CMP_HOLDOFF`` = 64. The harness differs from the free harness in three
+ways:
+
+- The outputs of ``fth_srch_rec`` are cut points as well. Resolves,
+  requeues, skips, drop takes, result readies and record writes take any
+  value in every cycle, so the proof does not depend on when, or in which
+  order, the record unit answers.
+- One rule of the record unit is assumed in their place
+  (``m_requeue_running``). A requeue names a hypothesis that an engine took
+  and that has been neither requeued nor resolved since. ``fth_srch_slot``
+  asserts the same rule (``a_requeue_running``) and the testbench checks it,
+  but no proof covers it.
+- Only a_take_kept and the invariants below are asserted.
+
+The header fields keep the narrowed choices of the free harness, so a batch
+reached from reset has at most 15 candidates and 60 hypotheses. The
+induction step starts from any state that meets the invariants, with any of
+the 64 hypotheses pending, and the batch fields reach the hypothesis state
+only through expansion, while the slot is stopped.
+
+``fth_srch_take_check`` holds the invariants, which are proved in the same
+task. It follows the hypotheses that an engine runs (taken, and neither
+requeued nor resolved since) in a mask of its own. Each invariant holds for
+every slot, and slot s binds bank s.
+
+================  ==========================================================
+invariant         holds when
+================  ==========================================================
+a_stages_differ   the pick and dispatch stages of ``fth_srch_disp`` never
+                  hold the same hypothesis
+a_pick_ok         a picked hypothesis is in range, its slot is not free, it
+                  had its CAND_OK, no engine runs it, and it does not pend
+                  with its ``sibling_found_r`` bit set
+a_disp_ok         a hypothesis in the dispatch stage is in range and no
+                  engine runs it, and while it pends in a slot that is not
+                  stopped it had its CAND_OK and no sibling detection
+a_pend_idle       no hypothesis pends while an engine runs it
+a_unbound_idle    a free, expanding or binding slot has its bank unbound and
+                  no event in its event register, and an expanding or binding
+                  slot has no running hypothesis, CAND_OK or end event
+a_bank_ok         from SL_RUN to SL_DRAIN the slot's bank is bound, and ended
+                  once the slot has its end event
+a_event_seen      from SL_RUN on, the candidate of an event in the event
+                  register is marked seen at the fth_llr stand-in
+a_ok_seen         from SL_RUN on, the candidate of every hypothesis with
+                  CAND_OK is marked seen
+a_ok_once         no event in the event register names the candidate of a
+                  hypothesis that already has CAND_OK
+================  ==========================================================
+
+They turn the reasons given under "Simulation" into a proof. A take needs a
+hypothesis in the dispatch stage that pends in a slot that is not stopped.
+An abort and a skip in the skip register stop the slot. By a_disp_ok the
+hypothesis had its CAND_OK, so a_ok_once leaves no LLR error event for it,
+and its ``sibling_found_r`` bit is clear, so no earlier detection drops it.
+The invariants and a_take_kept are inductive in one step, which sby runs as
+depth 2. Bitwuzla proves them in about a minute, while yices did not end
+within 10 minutes at this size (it takes about 10 seconds at the search
+proof size with two engines).
+
+The take_cover task runs the same harness and reaches a take at step 12 and
+a requeue at step 13, so the assumed rule still lets hypotheses run and come
+back. It first showed that the free harness at the shipped size allowed no
+candidate event at all, because the stand-in compared the index with
+MAX_CANDS cut to the six bits of CAND_W. The bound is now compared at
+CAND_CNT_W bits, which changes nothing at the proof sizes.
 
 Depth and run time
 ^^^^^^^^^^^^^^^^^^

@@ -537,7 +537,7 @@ module fth_srch_job_env
     llr_legal = 1'b1;
     if (i_llr_cand_valid) begin
       if (!bank_bound_r[i_llr_cand_slot] || bank_ended_r[i_llr_cand_slot]) llr_legal = 1'b0;
-      if (i_llr_cand_index >= CAND_W'(MAX_CANDS)) llr_legal = 1'b0;
+      if (CAND_CNT_W'(i_llr_cand_index) >= CAND_CNT_W'(MAX_CANDS)) llr_legal = 1'b0;
       else if (!bank_owed[i_llr_cand_slot][i_llr_cand_index[CAND_SEL_W-1:0]] ||
                bank_seen_r[i_llr_cand_slot][i_llr_cand_index[CAND_SEL_W-1:0]])
         llr_legal = 1'b0;

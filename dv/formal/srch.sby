@@ -19,12 +19,12 @@ batch_cover: depth 32
 take: mode prove
 take: depth 2
 take_cover: mode cover
-take_cover: depth 15
+take_cover: depth 14
 
 [engines]
 bounded: abc scleanup; scorr; dc2; bmc3
 reach: smtbmc yices
-proof: smtbmc yices
+proof: smtbmc bitwuzla
 
 [script]
 intake: read_slang -D FTH_SRCH_INTAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
@@ -32,8 +32,8 @@ groups: read_slang -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D
 cover: read_slang -D FTH_SRCH_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
 batch: read_slang -D FTH_SRCH_DEEP -D FTH_SRCH_RECORD -D FTH_SRCH_COMPLETE -D FTH_SRCH_ENGINE -D FTH_SRCH_PROOF_BEAT -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=1 -G TAG_W=1 -f files.f
 batch_cover: read_slang -D FTH_SRCH_DEEP -D FTH_SRCH_STEER -D FTH_SRCH_COVER_BATCH -D FTH_SRCH_PROOF_BEAT -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=1 -G TAG_W=1 -f files.f
-take: read_slang -D FTH_SRCH_TAKE -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
-take_cover: read_slang -D FTH_SRCH_TAKE -D FTH_SRCH_TAKE_COVER -D FTH_SRCH_PROOF_SIZE -D FORMAL --top fth_srch_job_env -f files.f
+take: read_slang -D FTH_SRCH_TAKE -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=4 -G CMP_HOLDOFF=64 -f files.f
+take_cover: read_slang -D FTH_SRCH_TAKE -D FTH_SRCH_TAKE_COVER -D FORMAL --top fth_srch_job_env -G NUM_ENGINES=4 -G CMP_HOLDOFF=64 -f files.f
 prep -top fth_srch_job_env
 cutpoint w:u_srch.u_rec.u_dil.o_* w:u_srch.g_slot*.u_rank.o_* w:u_srch.g_slot*.u_slot.u_prog.o_*
 cutpoint w:u_srch.g_slot*.u_slot.cycles_r w:u_srch.u_accept.cycles_r

@@ -36,7 +36,7 @@ PY
   [ $rc -eq 124 ] && echo "$id: make formal-srch timed out"
 
   # First failure of each task and of each testbench run
-  for t in intake groups batch cover; do
+  for t in intake groups batch cover take take_cover; do
     dir="$copy/build/formal/srch_$t"
     status=$(cut -d' ' -f1 "$dir/status" 2>/dev/null)
     what=$(grep -oE "failed assertion [^ ]* at [^ ]* step [0-9]+" "$dir/logfile.txt" 2>/dev/null |
