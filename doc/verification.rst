@@ -2385,7 +2385,7 @@ LLR or memory error, is aborted by the host or the deadline, or comes back
 from an engine restart with ``requeue`` set and is dispatched again. The
 slot asks for its summary only when every hypothesis is resolved and then
 posts the status after the last write response. We check this with the same
-properties in two SymbiYosys harnesses and in a random Verilator testbench.
+properties in three SymbiYosys harnesses and in a random Verilator testbench.
 
 Unlike the two proofs above, the SymbiYosys part is mostly a set of bounded
 checks. The free harness leaves every neighbour free and is checked to
@@ -2601,15 +2601,18 @@ ways:
 - Only a_take_kept and the invariants below are asserted.
 
 The header fields keep the narrowed choices of the free harness, so a batch
-reached from reset has at most 15 candidates and 60 hypotheses. The
-induction step starts from any state that meets the invariants, with any of
-the 64 hypotheses pending, and the batch fields reach the hypothesis state
-only through expansion, while the slot is stopped.
+reached from reset has at most 15 candidates and 60 hypotheses, and larger
+batches are not checked from reset. The induction step starts from any
+state that meets the invariants, with any of the 64 hypotheses pending, and
+no invariant depends on the number of candidates or hypotheses of a batch.
 
 ``fth_srch_take_check`` holds the invariants, which are proved in the same
 task. It follows the hypotheses that an engine runs (taken, and neither
-requeued nor resolved since) in a mask of its own. Each invariant holds for
-every slot, and slot s binds bank s.
+requeued nor resolved since) in a mask of its own, and it reads the slots,
+the dispatch stages and the fth_llr stand-in by hierarchical name, not the
+record unit. Each invariant holds for every slot, and slot s binds bank s.
+Like the properties above, each is written twice, and the concurrent form
+runs in ``tb_srch_job`` with the requeue rule as an assertion.
 
 ================  ==========================================================
 invariant         holds when
@@ -2642,9 +2645,10 @@ An abort and a skip in the skip register stop the slot. By a_disp_ok the
 hypothesis had its CAND_OK, so a_ok_once leaves no LLR error event for it,
 and its ``sibling_found_r`` bit is clear, so no earlier detection drops it.
 The invariants and a_take_kept are inductive in one step, which sby runs as
-depth 2. Bitwuzla proves them in about a minute, while yices did not end
-within 10 minutes at this size (it takes about 10 seconds at the search
-proof size with two engines).
+depth 2. Bitwuzla proves them in about a minute. Yices ran for 10 minutes
+without an answer on an earlier form of the task at this size, before the
+stand-in fix below, and it takes about 10 seconds at the search proof size
+with two engines.
 
 The take_cover task runs the same harness and reaches a take at step 12 and
 a requeue at step 13, so the assumed rule still lets hypotheses run and come
@@ -2656,10 +2660,10 @@ CAND_CNT_W bits, which changes nothing at the proof sizes.
 Depth and run time
 ^^^^^^^^^^^^^^^^^^
 
-The bounded tasks run ``bmc3`` after ``scorr``, and the cover tasks run
-smtbmc with yices. The CI run (``make formal-srch``) takes the first four
-tasks. ``make formal-srch-batch`` runs the batch cover outside CI, with a
-limit of 900 seconds.
+The bounded tasks run ``bmc3`` after ``scorr``, the cover tasks run smtbmc
+with yices, and the take task runs smtbmc with bitwuzla. The CI run
+(``make formal-srch``) takes every task but the batch cover, which
+``make formal-srch-batch`` runs outside CI with a limit of 900 seconds.
 
 ===========  =======  ========================  =====  ========================  ========
 task         harness  groups                    depth  reaches (step)            time
@@ -2674,11 +2678,15 @@ batch_cover  batch    the four batch statuses   32     JOB_DEADLINE 20,         
                                                        JOB_ABORTED 20,
                                                        complete batch 25,
                                                        requeued batch 31
+take         take     a_take_kept and its       2                                42 s
+                      invariants
+take_cover   take     cover points              14     take 12, requeue 13       43 s
 ===========  =======  ========================  =====  ========================  ========
 
 A bounded depth of N covers steps 0 to N-1 from reset. The batch row's
 steps are those of the batch cover, which runs the same harness under more
-rules.
+rules. The take row's depth is that of the induction, and its proof holds
+for every step.
 
 The times of the CI tasks are the range over the five runs of
 ``make formal-srch`` made by ``make formal-srch-faults`` in which every task
@@ -2695,7 +2703,9 @@ seconds, close to its limit, and the cover task in 27. The search tasks
 therefore do not meet the five minutes on a heavily loaded machine, and
 the intake task can time out there. The tasks of the previous harness took about 140 seconds together
 at a load of 15. The batch cover took 342 seconds in one run of
-``make formal-srch-batch`` beside another solver.
+``make formal-srch-batch`` beside another solver. The take rows come from
+one later run of ``make formal-srch`` at a load of about 21, in which the
+six CI tasks took 47, 35, 57, 29, 42 and 43 seconds (253 together).
 
 Simulation
 ^^^^^^^^^^
@@ -2724,8 +2734,8 @@ waiting in the drop cycle of a skip, a withdrawn dispatch and a skipped
 sibling.
 
 A drop of the very hypothesis that an engine takes could not be driven, and
-we believe that it cannot occur. SRCH_ABORT stops dispatch from the next
-cycle, which is the one that starts its drops. A skip stops dispatch in the
+the take task proves that it cannot occur (see "Take proof"). SRCH_ABORT
+stops dispatch from the next cycle, which is the one that starts its drops. A skip stops dispatch in the
 cycle of its drop and the cycle before. A hypothesis is ready only after
 its candidate's CAND_OK, after which fth_llr sends no other event for that
 candidate. A requeued hypothesis whose sibling has detected is dropped in
@@ -2764,8 +2774,10 @@ Planted faults
 
 ``make formal-srch-faults`` applies each fault of
 ``dv/formal/srch_faults.tsv`` to a copy of the tree and runs
-``make formal-srch`` there, so every fault meets the four CI tasks and both
-testbench runs. The table gives the first failure of each. A bounded task
+``make formal-srch`` there, so every fault meets the CI tasks and both
+testbench runs. The table gives the first failure of each in a run made
+before the two take tasks joined the target, and its F1 row gives the
+result of the take task (see below). A bounded task
 stops at its first failing step, and a testbench run at its first error, an
 RTL assertion where one fires before the checker. F11 to F14 were added to
 show that the three race properties catch a race once it can happen.
@@ -2773,8 +2785,9 @@ show that the three race properties catch a race once it can happen.
 ===  ===============  ======================================  ===============================  ==================
 id   file             fault                                   bounded check                    simulation
 ===  ===============  ======================================  ===============================  ==================
-F1   fth_srch_slot    a hypothesis taken by an engine in the  none                             none
-                      cycle it is dropped stays dropped
+F1   fth_srch_slot    a hypothesis taken by an engine in the  equivalent: a_take_kept proved   none
+                      cycle it is dropped stays dropped       by k-induction at depth 2
+                                                              (take)
 F2   fth_srch_slot    the status is offered without waiting   a_status_complete, step 18       a_status_written
                       for the write responses                 (batch)
 F3   fth_srch_slot    a requeued hypothesis is not made       none                             a_requeue_pending
@@ -2822,13 +2835,19 @@ bounded tasks miss it, because a skip needs two sibling hypotheses and a
 detection, which the free harness reaches only after 14 steps and the batch
 harness never.
 
-F1 survives every check. It removes the mask that keeps a hypothesis taken
-by an engine out of the drops of the same cycle, and a_take_kept, which
-says that such a drop never happens, holds in every task and run.
-Dispatch is stopped in every cycle in which an abort or a skip drops, and a
-ready hypothesis gets no LLR error event, so we believe that F1 cannot
-change behaviour, but we did not prove it. F11
-removes the second cycle of the stop after a skip, and the twelfth race
+F1 removes the mask that keeps a hypothesis taken by an engine out of the
+drops of the same cycle, and it is equivalent to the real slot. The take
+task proves a_take_kept by k-induction at depth 2, so in every reachable
+state of its harness the mask clears no bit of ``drop_new``. The slot with
+F1 therefore computes the same ``drop_new``, and so the same state, as the
+real one in every cycle from reset. The proof holds at the shipped size with
+four engines. It leaves the record unit's outputs, the deinterleaver, the
+ranked lists, the program tables and the cycle counters free, and it
+assumes the requeue rule of the record unit and the fth_llr rule of one
+event per candidate (see "Take proof"). The take task passes on the F1 copy
+as well.
+
+F11 removes the second cycle of the stop after a skip, and the twelfth race
 case then has a sibling taken in the cycle its skip drops it. Only
 a_take_kept fails, because the mask still keeps the accounting right. F12
 is F11 with F1, and run on past the first error it also fails a_frame_kept,
@@ -2837,6 +2856,11 @@ lets a dispatch through a stopped slot, so a hypothesis is taken in the
 cycle an abort drops it, and F14 adds F7, so a dropped hypothesis is
 offered as well. Both fail their race property at step 12 in the bounded
 tasks.
+
+We ran the take task by hand on copies with F1, F11, F12 and F13. F1 passes,
+and the other three fail its induction step at a_take_kept. An induction
+failure is no trace from reset, but with its base case deepened to 14
+steps the take task on the F13 copy fails a_take_kept at step 12.
 
 Findings
 ^^^^^^^^

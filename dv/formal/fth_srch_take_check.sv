@@ -76,7 +76,7 @@ module fth_srch_take_check
   endfunction
 
   // INVARIANTS
-  // Every slot's bank is slot s, so bank and slot share an index.
+  // Slot s always binds bank s, so both share an index.
   logic requeue_ok;
   logic stages_differ;
   logic [NUM_SLOTS-1:0] pick_ok;

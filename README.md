@@ -267,10 +267,12 @@ today's fth_llr. Its last results:
   the end of a batch with a requeued hypothesis (31 steps, reached only by
   the cover task of `make formal-srch-batch`). Two open batches, sibling
   hypotheses and two engines are checked over whole batches only by the
-  random testbench `tb_srch_job`. The planted fault F1 (a hypothesis taken
-  by an engine in the cycle it is dropped stays dropped) survives every
-  check and is believed, not proved, equivalent (Fathom-SCL verification,
-  "Search job-accounting check"). On a heavily loaded machine the intake task
+  random testbench `tb_srch_job`. Only a_take_kept (no hypothesis is
+  dropped in the cycle an engine takes it) is proved for all time, by
+  k-induction at the shipped size with the record unit's outputs cut. The
+  proof assumes the record unit's requeue rule, which only simulation
+  checks, and it shows that the planted fault F1 is equivalent (Fathom-SCL
+  verification, "Take proof"). On a heavily loaded machine the intake task
   came within seconds of its limit of 300 seconds.
 - The false-alarm figure has little margin, because the thresholds ship at
   4095 and the rate rests on the CRC alone. About 0.76 detections are
