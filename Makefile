@@ -320,9 +320,11 @@ synth:
 # runs as SVA in tb_srch_job. intake, groups and cover take the search proof
 # size of fth_pkg (FTH_SRCH_PROOF_SIZE) with every neighbour free. batch takes
 # one table beat (FTH_SRCH_PROOF_BEAT), one engine and one batch at a time, so
-# that its depth holds a whole batch. The index selects in fth_srch are wider
-# than the reduced hypothesis and candidate arrays, so WIDTHTRUNC is waived
-# for this build alone.
+# that its depth holds a whole batch. take and take_cover run at the shipped
+# size with the record unit's outputs cut, and take proves a_take_kept by
+# k-induction. The index selects in fth_srch are wider than the reduced
+# hypothesis and candidate arrays, so WIDTHTRUNC is waived for this build
+# alone.
 FORMAL_SRCH_TASKS := intake groups batch cover take take_cover
 FORMAL_SRCH_SVA := rtl/pkg/fth_pkg.sv rtl/pkg/fth_tables_pkg.sv rtl/pkg/fth_if_pkg.sv \
 	rtl/llr/fth_llr_pkg.sv rtl/srch/fth_srch_pkg.sv rtl/top/fth_dma_fifo.sv \
