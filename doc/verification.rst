@@ -2678,9 +2678,9 @@ batch_cover  batch    the four batch statuses   32     JOB_DEADLINE 20,         
                                                        JOB_ABORTED 20,
                                                        complete batch 25,
                                                        requeued batch 31
-take         take     a_take_kept and its       2                                42 s
+take         take     a_take_kept and its       2                                37-42 s
                       invariants
-take_cover   take     cover points              14     take 12, requeue 13       43 s
+take_cover   take     cover points              14     take 12, requeue 13       43-44 s
 ===========  =======  ========================  =====  ========================  ========
 
 A bounded depth of N covers steps 0 to N-1 from reset. The batch row's
@@ -2704,8 +2704,8 @@ therefore do not meet the five minutes on a heavily loaded machine, and
 the intake task can time out there. The tasks of the previous harness took about 140 seconds together
 at a load of 15. The batch cover took 342 seconds in one run of
 ``make formal-srch-batch`` beside another solver. The take rows come from
-one later run of ``make formal-srch`` at a load of about 21, in which the
-six CI tasks took 47, 35, 57, 29, 42 and 43 seconds (253 together).
+two later runs of ``make formal-srch`` at a load of about 20, in which the
+six CI tasks took 253 and 221 seconds together.
 
 Simulation
 ^^^^^^^^^^
