@@ -2409,10 +2409,10 @@ LLR or memory error, is aborted by the host or the deadline, or comes back
 from an engine restart with ``requeue`` set and is dispatched again. The
 slot asks for its summary only when every hypothesis is resolved and then
 posts the status after the last write response. We check this with the same
-properties in two SymbiYosys harnesses and in a random Verilator testbench.
+properties in three SymbiYosys harnesses and in a random Verilator testbench.
 
-Unlike the two proofs above, the SymbiYosys part is a set of bounded checks,
-not a proof. The free harness leaves every neighbour free and is checked to
+Unlike the two proofs above, the SymbiYosys part is mostly a set of bounded
+checks. The free harness leaves every neighbour free and is checked to
 12 steps for the intake group and 14 for the others. That reaches the first
 records and dispatches of a batch but no complete legal batch. The batch
 harness takes one batch at a time, with one hypothesis and one engine, and
@@ -2420,14 +2420,17 @@ is checked to 26 steps. That holds a complete legal batch decoded by an
 engine, a host abort, a deadline abort and a requeue, but not the end of a
 requeued batch, which takes 31 steps. Two batches in the slots, sibling
 hypotheses and two engines are therefore checked over whole batches only by
-the testbench.
+the testbench. The exception is a_take_kept, which the take task proves for
+all time at the shipped size (see "Take proof" below).
 
-We tried two ways to an unbounded result and neither decided. ``abc pdr``
+For the other properties we tried two ways to an unbounded result and
+neither decided. ``abc pdr``
 ran for up to 12 minutes on the intake and record groups of the free
 harness, and for 8 minutes on the complete group with one batch at a time,
-one engine and one table beat. We did not try k-induction, which would need
+one engine and one table beat. Proving them by k-induction would need
 invariants that tie the slot, dispatch, record and summary pipelines and the
-stand-ins to the checker. With ``bmc3`` alone the solver time grows by 1.4
+stand-ins to the checker. We wrote such invariants only for a_take_kept, whose cone
+holds neither the record nor the summary pipeline. With ``bmc3`` alone the solver time grows by 1.4
 to 2 times per step, so the batch harness and the signal-correspondence
 pass below are what make 26 steps possible within the limit of a task.
 
@@ -2600,13 +2603,91 @@ Left out of the harnesses:
 - Neither harness reaches the end of a requeued batch within its bounded
   depth.
 
+Take proof
+^^^^^^^^^^
+
+The take task proves a_take_kept by k-induction, so no hypothesis is ever
+dropped in the cycle an engine takes it. It runs the free harness at the
+shipped size. ``fth_pkg`` is read without a proof-size macro (64 candidates
+and 64 hypotheses per batch), and ``fth_srch`` is built with four engines and
+``CMP_HOLDOFF`` = 64. The harness differs from the free harness in three
+ways:
+
+- The outputs of ``fth_srch_rec`` are cut points as well. Resolves,
+  requeues, skips, drop takes, result readies and record writes take any
+  value in every cycle, so the proof does not depend on when, or in which
+  order, the record unit answers.
+- One rule of the record unit is assumed in their place
+  (``m_requeue_running``). A requeue names a hypothesis that an engine took
+  and that has been neither requeued nor resolved since. ``fth_srch_slot``
+  asserts the same rule (``a_requeue_running``) and the testbench checks it,
+  but no proof covers it.
+- Only a_take_kept and the invariants below are asserted.
+
+The header fields keep the narrowed choices of the free harness, so a batch
+reached from reset has at most 15 candidates and 60 hypotheses, and larger
+batches are not checked from reset. The induction step starts from any
+state that meets the invariants, with any of the 64 hypotheses pending, and
+no invariant depends on the number of candidates or hypotheses of a batch.
+
+``fth_srch_take_check`` holds the invariants, which are proved in the same
+task. It follows the hypotheses that an engine runs (taken, and neither
+requeued nor resolved since) in a mask of its own, and it reads the slots,
+the dispatch stages and the fth_llr stand-in by hierarchical name, not the
+record unit. Each invariant holds for every slot, and slot s binds bank s.
+Like the properties above, each is written twice, and the concurrent form
+runs in ``tb_srch_job`` with the requeue rule as an assertion.
+
+================  ==========================================================
+invariant         holds when
+================  ==========================================================
+a_stages_differ   the pick and dispatch stages of ``fth_srch_disp`` never
+                  hold the same hypothesis
+a_pick_ok         a picked hypothesis is in range, its slot is not free, it
+                  had its CAND_OK, no engine runs it, and it does not pend
+                  with its ``sibling_found_r`` bit set
+a_disp_ok         a hypothesis in the dispatch stage is in range and no
+                  engine runs it, and while it pends in a slot that is not
+                  stopped it had its CAND_OK and no sibling detection
+a_pend_idle       no hypothesis pends while an engine runs it
+a_unbound_idle    a free, expanding or binding slot has its bank unbound and
+                  no event in its event register, and an expanding or binding
+                  slot has no running hypothesis, CAND_OK or end event
+a_bank_ok         from SL_RUN to SL_DRAIN the slot's bank is bound, and ended
+                  once the slot has its end event
+a_event_seen      from SL_RUN on, the candidate of an event in the event
+                  register is marked seen at the fth_llr stand-in
+a_ok_seen         from SL_RUN on, the candidate of every hypothesis with
+                  CAND_OK is marked seen
+a_ok_once         no event in the event register names the candidate of a
+                  hypothesis that already has CAND_OK
+================  ==========================================================
+
+They turn the reasons given under "Simulation" into a proof. A take needs a
+hypothesis in the dispatch stage that pends in a slot that is not stopped.
+An abort and a skip in the skip register stop the slot. By a_disp_ok the
+hypothesis had its CAND_OK, so a_ok_once leaves no LLR error event for it,
+and its ``sibling_found_r`` bit is clear, so no earlier detection drops it.
+The invariants and a_take_kept are inductive in one step, which sby runs as
+depth 2. Bitwuzla proves them in about a minute. Yices ran for 10 minutes
+without an answer on an earlier form of the task at this size, before the
+stand-in fix below, and it takes about 10 seconds at the search proof size
+with two engines.
+
+The take_cover task runs the same harness and reaches a take at step 12 and
+a requeue at step 13, so the assumed rule still lets hypotheses run and come
+back. It first showed that the free harness at the shipped size allowed no
+candidate event at all, because the stand-in compared the index with
+MAX_CANDS cut to the six bits of CAND_W. The bound is now compared at
+CAND_CNT_W bits, which changes nothing at the proof sizes.
+
 Depth and run time
 ^^^^^^^^^^^^^^^^^^
 
-The bounded tasks run ``bmc3`` after ``scorr``, and the cover tasks run
-smtbmc with yices. The CI run (``make formal-srch``) takes the first four
-tasks. ``make formal-srch-batch`` runs the batch cover outside CI, with a
-limit of 900 seconds.
+The bounded tasks run ``bmc3`` after ``scorr``, the cover tasks run smtbmc
+with yices, and the take task runs smtbmc with bitwuzla. The CI run
+(``make formal-srch``) takes every task but the batch cover, which
+``make formal-srch-batch`` runs outside CI with a limit of 900 seconds.
 
 ===========  =======  ========================  =====  ========================  ========
 task         harness  groups                    depth  reaches (step)            time
@@ -2621,11 +2702,15 @@ batch_cover  batch    the four batch statuses   32     JOB_DEADLINE 20,         
                                                        JOB_ABORTED 20,
                                                        complete batch 25,
                                                        requeued batch 31
+take         take     a_take_kept and its       2                                37-42 s
+                      invariants
+take_cover   take     cover points              14     take 12, requeue 13       43-44 s
 ===========  =======  ========================  =====  ========================  ========
 
 A bounded depth of N covers steps 0 to N-1 from reset. The batch row's
 steps are those of the batch cover, which runs the same harness under more
-rules.
+rules. The take row's depth is that of the induction, and its proof holds
+for every step.
 
 The times of the CI tasks are the range over the five runs of
 ``make formal-srch`` made by ``make formal-srch-faults`` in which every task
@@ -2642,7 +2727,9 @@ seconds, close to its limit, and the cover task in 27. The search tasks
 therefore do not meet the five minutes on a heavily loaded machine, and
 the intake task can time out there. The tasks of the previous harness took about 140 seconds together
 at a load of 15. The batch cover took 342 seconds in one run of
-``make formal-srch-batch`` beside another solver.
+``make formal-srch-batch`` beside another solver. The take rows come from
+two later runs of ``make formal-srch`` at a load of about 20, in which the
+six CI tasks took 253 and 221 seconds together.
 
 Simulation
 ^^^^^^^^^^
@@ -2671,8 +2758,8 @@ waiting in the drop cycle of a skip, a withdrawn dispatch and a skipped
 sibling.
 
 A drop of the very hypothesis that an engine takes could not be driven, and
-we believe that it cannot occur. SRCH_ABORT stops dispatch from the next
-cycle, which is the one that starts its drops. A skip stops dispatch in the
+the take task proves that it cannot occur (see "Take proof"). SRCH_ABORT
+stops dispatch from the next cycle, which is the one that starts its drops. A skip stops dispatch in the
 cycle of its drop and the cycle before. A hypothesis is ready only after
 its candidate's CAND_OK, after which fth_llr sends no other event for that
 candidate. A requeued hypothesis whose sibling has detected is dropped in
@@ -2711,8 +2798,10 @@ Planted faults
 
 ``make formal-srch-faults`` applies each fault of
 ``dv/formal/srch_faults.tsv`` to a copy of the tree and runs
-``make formal-srch`` there, so every fault meets the four CI tasks and both
-testbench runs. The table gives the first failure of each. A bounded task
+``make formal-srch`` there, so every fault meets the CI tasks and both
+testbench runs. The table gives the first failure of each in a run made
+before the two take tasks joined the target, and its F1 row gives the
+result of the take task (see below). A bounded task
 stops at its first failing step, and a testbench run at its first error, an
 RTL assertion where one fires before the checker. F11 to F14 were added to
 show that the three race properties catch a race once it can happen.
@@ -2720,8 +2809,9 @@ show that the three race properties catch a race once it can happen.
 ===  ===============  ======================================  ===============================  ==================
 id   file             fault                                   bounded check                    simulation
 ===  ===============  ======================================  ===============================  ==================
-F1   fth_srch_slot    a hypothesis taken by an engine in the  none                             none
-                      cycle it is dropped stays dropped
+F1   fth_srch_slot    a hypothesis taken by an engine in the  equivalent: a_take_kept proved   none
+                      cycle it is dropped stays dropped       by k-induction at depth 2
+                                                              (take)
 F2   fth_srch_slot    the status is offered without waiting   a_status_complete, step 18       a_status_written
                       for the write responses                 (batch)
 F3   fth_srch_slot    a requeued hypothesis is not made       none                             a_requeue_pending
@@ -2769,13 +2859,19 @@ bounded tasks miss it, because a skip needs two sibling hypotheses and a
 detection, which the free harness reaches only after 14 steps and the batch
 harness never.
 
-F1 survives every check. It removes the mask that keeps a hypothesis taken
-by an engine out of the drops of the same cycle, and a_take_kept, which
-says that such a drop never happens, holds in every task and run.
-Dispatch is stopped in every cycle in which an abort or a skip drops, and a
-ready hypothesis gets no LLR error event, so we believe that F1 cannot
-change behaviour, but we did not prove it. F11
-removes the second cycle of the stop after a skip, and the twelfth race
+F1 removes the mask that keeps a hypothesis taken by an engine out of the
+drops of the same cycle, and it is equivalent to the real slot. The take
+task proves a_take_kept by k-induction at depth 2, so in every reachable
+state of its harness the mask clears no bit of ``drop_new``. The slot with
+F1 therefore computes the same ``drop_new``, and so the same state, as the
+real one in every cycle from reset. The proof holds at the shipped size with
+four engines. It leaves the record unit's outputs, the deinterleaver, the
+ranked lists, the program tables and the cycle counters free, and it
+assumes the requeue rule of the record unit and the fth_llr rule of one
+event per candidate (see "Take proof"). The take task passes on the F1 copy
+as well.
+
+F11 removes the second cycle of the stop after a skip, and the twelfth race
 case then has a sibling taken in the cycle its skip drops it. Only
 a_take_kept fails, because the mask still keeps the accounting right. F12
 is F11 with F1, and run on past the first error it also fails a_frame_kept,
@@ -2784,6 +2880,11 @@ lets a dispatch through a stopped slot, so a hypothesis is taken in the
 cycle an abort drops it, and F14 adds F7, so a dropped hypothesis is
 offered as well. Both fail their race property at step 12 in the bounded
 tasks.
+
+We ran the take task by hand on copies with F1, F11, F12 and F13. F1 passes,
+and the other three fail its induction step at a_take_kept. An induction
+failure is no trace from reset, but with its base case deepened to 14
+steps the take task on the F13 copy fails a_take_kept at step 12.
 
 Findings
 ^^^^^^^^
