@@ -476,8 +476,9 @@ class fth_top_perf_tests;
         );
       end
       $display(
-          "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0s, first instruction %0d cycles after dispatch, dispatch to result %0d cycles",
-          variant, h, al, decode.engine, where, first_instr(decode), decode.latency());
+          "tb_top: perf_load_contention: %0s, hyp %0d (AL %0d) on engine %0d, dispatched %0s, first instruction %0d cycles after dispatch, dispatch to result %0d cycles, dispatch to record write %0s",
+          variant, h, al, decode.engine, where, first_instr(decode), decode.latency(),
+          record_delay(job, h, decode));
       base.check(decode.idle_engine, $sformatf("%0s: hyp %0d went to a busy engine", name, h));
       base.check(decode.code == HYP_DETECTED, $sformatf(
                  "%0s: hyp %0d result %0s, not a detection", name, h, decode.code.name()));
@@ -498,6 +499,15 @@ class fth_top_perf_tests;
       if (decode.latency() > worst) worst = decode.latency();
     end
   endtask
+
+  // Dispatch to the address handshake of the record's latest write. This is
+  // reported only, the latency target is on the result.
+  function string record_delay(fth_job job, int h, fth_perf_decode decode);
+    bit [39:0] addr;
+    addr = job.batch.desc.result_addr + 40'(RECORD_BYTES * h);
+    if (!env.mem.commit_cycle.exists(addr[39:4])) return "not seen";
+    return $sformatf("%0d cycles", env.mem.commit_cycle[addr[39:4]] - decode.dispatch_cycle);
+  endfunction
 
   // First and last accepted beat of one candidate
   function int cand_beats(int seq, int cand, output longint first, output longint last);

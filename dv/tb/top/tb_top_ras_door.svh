@@ -79,32 +79,34 @@ class fth_ras_door;
   // Bank word a is word a / 8 of sub-bank a % 8, one macro each. The flips
   // stay in code bits 0 to 38.
   function void llr_bank(int bank, int count);
+    for (int addr = 0; addr < MAX_CANDS * DEC_N_MAX / LLR_LANES; addr++) llr_word(bank, addr, count);
+  endfunction
+
+  function void llr_word(int bank, int addr, int count);
     int bits[$];
-    for (int addr = 0; addr < MAX_CANDS * DEC_N_MAX / LLR_LANES; addr++) begin
-      int sub;
-      int word;
-      sub  = addr % 8;
-      word = addr / 8;
-      pick_bits(count, 39, bits);
-      foreach (bits[i]) begin
-        `FTH_RAS_BANK(0, 0)
-        `FTH_RAS_BANK(0, 1)
-        `FTH_RAS_BANK(0, 2)
-        `FTH_RAS_BANK(0, 3)
-        `FTH_RAS_BANK(0, 4)
-        `FTH_RAS_BANK(0, 5)
-        `FTH_RAS_BANK(0, 6)
-        `FTH_RAS_BANK(0, 7)
-        `FTH_RAS_BANK(1, 0)
-        `FTH_RAS_BANK(1, 1)
-        `FTH_RAS_BANK(1, 2)
-        `FTH_RAS_BANK(1, 3)
-        `FTH_RAS_BANK(1, 4)
-        `FTH_RAS_BANK(1, 5)
-        `FTH_RAS_BANK(1, 6)
-        `FTH_RAS_BANK(1, 7)
-        flips++;
-      end
+    int sub;
+    int word;
+    sub  = addr % 8;
+    word = addr / 8;
+    pick_bits(count, 39, bits);
+    foreach (bits[i]) begin
+      `FTH_RAS_BANK(0, 0)
+      `FTH_RAS_BANK(0, 1)
+      `FTH_RAS_BANK(0, 2)
+      `FTH_RAS_BANK(0, 3)
+      `FTH_RAS_BANK(0, 4)
+      `FTH_RAS_BANK(0, 5)
+      `FTH_RAS_BANK(0, 6)
+      `FTH_RAS_BANK(0, 7)
+      `FTH_RAS_BANK(1, 0)
+      `FTH_RAS_BANK(1, 1)
+      `FTH_RAS_BANK(1, 2)
+      `FTH_RAS_BANK(1, 3)
+      `FTH_RAS_BANK(1, 4)
+      `FTH_RAS_BANK(1, 5)
+      `FTH_RAS_BANK(1, 6)
+      `FTH_RAS_BANK(1, 7)
+      flips++;
     end
   endfunction
 
@@ -524,3 +526,90 @@ class fth_ras_probe;
     return -1;
   endfunction
 endclass
+
+// LLR BANK CLOSE MONITOR
+// Samples at the falling edge, as the performance probes do, so the port
+// handshakes and the search interface of fth_llr are counted on one footing.
+`define FTH_RAS_LLR `FTH_RAS_DUT.u_llr
+
+class fth_close_probe;
+  virtual fth_ctl_if ctl;
+  virtual fth_apb_if apb;
+  virtual fth_llr_if llr;
+
+  int seq;  // watched batch
+  int end_seq;  // batch whose first beat ends the watched one
+  int bank;  // bank of the watched batch, -1 until bound
+  longint bind_cycle;
+  longint abort_cycle;  // CMD write with SRCH_ABORT
+  longint beat_cycle;  // first beat of end_seq taken
+  longint close_cycle;
+  longint end_cycle;
+
+  // Candidate events of the watched bank
+  longint event_cycle[$];
+  int event_cand[$];
+  bit event_bad[$];
+
+  function new(virtual fth_ctl_if ctl, virtual fth_apb_if apb, virtual fth_llr_if llr);
+    this.ctl = ctl;
+    this.apb = apb;
+    this.llr = llr;
+    watch(-1, -1);
+  endfunction
+
+  function void watch(int seq, int end_seq);
+    this.seq = seq;
+    this.end_seq = end_seq;
+    bank = -1;
+    bind_cycle = -1;
+    abort_cycle = -1;
+    beat_cycle = -1;
+    close_cycle = -1;
+    end_cycle = -1;
+    event_cycle = {};
+    event_cand = {};
+    event_bad = {};
+  endfunction
+
+  task run();
+    forever begin
+      @(negedge ctl.clk);
+      if (!ctl.rst_n || seq < 0) continue;
+      if (`FTH_RAS_LLR.i_batch_valid && `FTH_RAS_LLR.o_batch_ready && `FTH_RAS_LLR.i_batch.bound &&
+          int'(`FTH_RAS_LLR.i_batch.seq) == seq && bind_cycle < 0) begin
+        bind_cycle = ctl.cycle;
+        bank = int'(`FTH_RAS_LLR.i_batch.bank);
+      end
+      if (apb.psel && apb.penable && apb.pready && apb.pwrite && apb.paddr == REG_CMD &&
+          apb.pwdata[0] && abort_cycle < 0)
+        abort_cycle = ctl.cycle;
+      if (llr.tvalid && llr.tready && int'(llr.tuser[21:CAND_W]) == end_seq && beat_cycle < 0)
+        beat_cycle = ctl.cycle;
+      if (bank < 0) continue;
+      if (`FTH_RAS_LLR.i_close_valid && int'(`FTH_RAS_LLR.i_close_bank) == bank && close_cycle < 0)
+        close_cycle = ctl.cycle;
+      if (`FTH_RAS_LLR.o_end_valid && int'(`FTH_RAS_LLR.o_end_bank) == bank && end_cycle < 0)
+        end_cycle = ctl.cycle;
+      if (`FTH_RAS_LLR.o_cand_valid && int'(`FTH_RAS_LLR.o_cand.bank) == bank && end_cycle < 0) begin
+        event_cycle.push_back(ctl.cycle);
+        event_cand.push_back(int'(`FTH_RAS_LLR.o_cand.cand));
+        event_bad.push_back(`FTH_RAS_LLR.o_cand.status != fth_llr_pkg::CAND_OK);
+      end
+    end
+  endtask
+
+  // Bad candidate events sent after the close, and in its cycle
+  function int bad_after_close(bit same_cycle);
+    int count;
+    count = 0;
+    if (close_cycle < 0) return 0;
+    foreach (event_cycle[i]) begin
+      if (!event_bad[i]) continue;
+      if (same_cycle ? event_cycle[i] == close_cycle : event_cycle[i] > close_cycle) count++;
+    end
+    return count;
+  endfunction
+endclass
+
+`undef FTH_RAS_LLR

@@ -6,7 +6,9 @@ class fth_top_ras_tests;
   fth_enc_host enc;
   fth_ras_door door;
   fth_ras_probe probe;
+  fth_close_probe closer;
   bit probing;
+  bit closer_running;
 
   // REGISTERS
   localparam bit [11:0] REG_ENGINE_EN = 12'h014;
@@ -24,6 +26,7 @@ class fth_top_ras_tests;
   localparam int CNT_ECC_UNCORR = 1;
   localparam int CNT_AXI_ERR = 2;
   localparam int CNT_WDOG = 3;
+  localparam int CNT_LLR_ERR = 5;
   localparam int CNT_RESTART = 6;
   localparam int CNT_UNC_LLR = 8;
   localparam int CNT_UNC_STAGE = 9;
@@ -38,6 +41,7 @@ class fth_top_ras_tests;
   localparam int LOG_ECC = 1;
   localparam int LOG_WDOG = 2;
   localparam int LOG_AXI = 3;
+  localparam int LOG_LLR = 4;
   localparam int LOG_STATUS = 5;
 
   localparam int RECOVERY_LIMIT = 2000;
@@ -62,6 +66,7 @@ class fth_top_ras_tests;
     rng = new(env.seed, 200);
     door = new(rng);
     probe = new(env.ctl, env.mem.vif);
+    closer = new(env.ctl, env.apb.vif, env.llr.vif);
     fresh_a = 70;
   endfunction
 
@@ -87,6 +92,8 @@ class fth_top_ras_tests;
       "ras_soak": t_soak();
       "ras_enc_flips": t_enc_flips();
       "ras_crc_flips": t_crc_flips();
+      "ras_llr_reads": t_llr_reads();
+      "ras_close_walk": t_close_walk();
       default: found = 1'b0;
     endcase
     if (found) base.test_failures += enc.failures - enc_failures;
@@ -525,6 +532,353 @@ class fth_top_ras_tests;
     mem_case(RAS_MEM_DMA, 1);
     log_case();
     env.apb.write(REG_ENGINE_EN, 32'hF);
+  endtask
+
+  // ONE BAD LLR WORD LOADED BY SIBLINGS
+  // Four sizes on one AL 1 or AL 2 candidate, so four sibling loads read the
+  // flipped word, and a second candidate of the same sizes that must not
+  // fail. The engines stay disabled until the word is flipped, so every load
+  // comes after the flip.
+  function fth_batch_plan sibling_batch(int al_code);
+    fth_srch_desc  desc;
+    fth_batch_plan plan;
+    int sizes[MAX_SIZES] = '{20, 36, 52, 68};
+    desc = new();
+    env.traffic.fill_rntis(desc, 2);
+    desc.size_valid = '1;
+    foreach (sizes[s]) begin
+      desc.a[s] = 8'(sizes[s]);
+      desc.rnti_mask[s] = 8'b11;
+    end
+    for (int c = 0; c < 2; c++) desc.add_candidate(3'(al_code), c << al_code, '1);
+    plan = new(desc);
+    plan.tx = new[2];
+    plan.tx[0] = env.traffic.make_tx(desc, 2, 0);
+    plan.tx[1] = env.traffic.make_tx(desc, 1, 1);
+    env.traffic.in_order(plan);
+    return plan;
+  endfunction
+
+  task llr_reads_case(int al_code);
+    localparam int LAND_CYCLES = 200;
+    localparam int VICTIM_WORD = 2;
+    counters_t prior;
+    counters_t later;
+    log_entry_t entries[$];
+    fth_batch_plan plan;
+    fth_job job;
+    fth_stream_beat_t beats[$];
+    longint enabled;
+    longint limit;
+    int loads = 0;
+    int siblings[$];
+    int count;
+    string what;
+
+    what = $sformatf("LLR word %0d of candidate 0 at N = %0d", VICTIM_WORD,
+                     (al_code == AL_1) ? 128 : 256);
+    read_counters(prior);
+    drain_log(entries);
+    arm_irq();
+
+    // Land the batch with the engines off
+    env.apb.write(REG_ENGINE_EN, 32'h0);
+    plan = sibling_batch(al_code);
+    env.host.submit(plan, job);
+    job.batch.injected |= code_bit(HYP_MEM_ERROR);
+    env.traffic.stream(plan, job.batch.seq, beats);
+    env.llr.push(beats);
+    limit = env.ctl.cycle + base.timeout_for(8);
+    while (!env.llr.idle() && env.ctl.cycle < limit) @(posedge env.ctl.clk);
+    wait_cycles(LAND_CYCLES);
+
+    // Flip, then start the loads
+    door.llr_word(0, VICTIM_WORD, 2);
+    door.llr_word(1, VICTIM_WORD, 2);
+    door.flips = 0;
+    probe.clear();
+    enabled = env.ctl.cycle;
+    env.apb.write(REG_ENGINE_EN, 32'hF);
+    env.wait_done(base.timeout_for(8), what);
+    read_counters(later);
+    drain_log(entries);
+    if (!job.done) return;
+
+    foreach (probe.dispatches[e]) loads += probe.dispatches[e];
+    foreach (job.batch.hyps[h]) begin
+      if (job.batch.hyps[h].cand == 0) begin
+        check(job.batch.observed[h] == HYP_MEM_ERROR, $sformatf(
+              "%0s: hyp %0d is %0s", what, h, job.batch.observed[h].name()));
+        siblings.push_back(h);
+      end else begin
+        check(job.batch.observed[h] != HYP_MEM_ERROR, $sformatf(
+              "%0s: hyp %0d of the clean candidate is HYP_MEM_ERROR", what, h));
+      end
+    end
+    count = delta(prior, later, CNT_UNC_LLR);
+    $display("tb_top: ras_llr_reads: %0s: %0d loads, CNT_UNC_LLR +%0d for %0d sibling loads of the word, %0s",
+             what, loads, count, siblings.size(), job_code(job));
+
+    // The interface counts every read and says that some words are read
+    // twice, but not which ones, so only the bounds are checked.
+    check(count >= siblings.size() && count <= 2 * siblings.size(), $sformatf(
+          "%0s: CNT_UNC_LLR moved by %0d for %0d loads, expected %0d to %0d", what, count,
+          siblings.size(), siblings.size(), 2 * siblings.size()));
+    check(delta(prior, later, CNT_ECC_UNCORR) == count, $sformatf(
+          "%0s: CNT_ECC_UNCORR moved by %0d, CNT_UNC_LLR by %0d", what,
+          delta(prior, later, CNT_ECC_UNCORR), count));
+    for (int i = CNT_UNC_STAGE; i <= CNT_UNC_LOG; i++) begin
+      check(delta(prior, later, i) == 0, $sformatf("%0s: counter at %h moved by %0d", what,
+                                                   REG_CNT_BASE + 12'(4 * i), delta(prior, later, i)));
+    end
+    check(job.status[13:10] == JOB_HYP_ERRORS, $sformatf("%0s: status %0s", what, job_code(job)));
+
+    // One log entry per sibling
+    check(entries.size() == siblings.size(), $sformatf(
+          "%0s: %0d log entries for %0d failed hypotheses", what, entries.size(), siblings.size()));
+    foreach (siblings[j]) begin
+      int named;
+      named = 0;
+      foreach (entries[i]) begin
+        if (entries[i][3:0] == LOG_ECC && entries[i][31:16] == 16'(job.batch.seq) &&
+            int'(entries[i][11:6]) == siblings[j])
+          named++;
+      end
+      check(named == 1, $sformatf("%0s: hyp %0d named by %0d log entries", what, siblings[j], named));
+    end
+
+    begin
+      longint first;
+      first = -1;
+      foreach (siblings[i]) begin
+        longint cycle;
+        cycle = record_cycle(job, siblings[i]);
+        if (cycle >= 0 && (first < 0 || cycle < first)) first = cycle;
+      end
+      check(probe.irq_after(enabled) >= 0, $sformatf("%0s: no interrupt", what));
+      if (probe.irq_after(enabled) > first) first = probe.irq_after(enabled);
+      recovery(what, enabled, first);
+    end
+    next_job(what);
+  endtask
+
+  task t_llr_reads();
+    env.begin_test();
+    llr_reads_case(AL_1);
+    llr_reads_case(AL_2);
+  endtask
+
+  // CLOSE IN THE CYCLE THAT ENDS INGEST
+  // Batch X has 12 AL 1 candidates: 0, 2 and 3 good, 1 one beat short, 4
+  // cut off after three beats and 5 to 11 never sent. The first beat of the
+  // illegal batch behind it ends X's ingest, so 4 to 11 fail in the end walk
+  // unless X closes first. SRCH_ABORT or the deadline is moved across that
+  // beat one cycle at a time.
+  localparam int WALK_CANDS = 12;
+  localparam int WALK_DEADLINE = 300;
+  localparam int WALK_SETTLE = 60;
+
+  function fth_batch_plan walk_batch(bit [31:0] deadline);
+    fth_srch_desc  desc;
+    fth_batch_plan plan;
+    desc = new();
+    env.traffic.fill_rntis(desc, 2);
+    desc.size_valid = 4'b0011;
+    desc.a[0] = 8'd30;
+    desc.a[1] = 8'd50;
+    desc.rnti_mask[0] = 8'b01;
+    desc.rnti_mask[1] = 8'b10;
+    desc.deadline = deadline;
+    for (int c = 0; c < WALK_CANDS; c++) desc.add_candidate(AL_1, c, 4'b0011);
+    plan = new(desc);
+    plan.tx = new[WALK_CANDS];
+    foreach (plan.tx[c]) if (c inside {0, 2, 3}) plan.tx[c] = env.traffic.make_tx(desc, c % 2, c % 2);
+    env.traffic.in_order(plan);
+    env.traffic.make_all_llrs(plan);
+    return plan;
+  endfunction
+
+  // Every beat of X but its last, which goes out with the ending beat
+  function void walk_beats(fth_batch_plan plan, int seq, ref fth_stream_beat_t body[$],
+                           output fth_stream_beat_t tail);
+    fth_stream_beat_t cut[$];
+    env.traffic.cand_beats(seq, 0, plan.llr[0], body);
+    env.traffic.cand_beats(seq, 1, plan.llr[1], body, beats_of_e(E_PER_CCE) - 1);
+    env.traffic.cand_beats(seq, 2, plan.llr[2], body);
+    env.traffic.cand_beats(seq, 3, plan.llr[3], body);
+    env.traffic.cand_beats(seq, 4, plan.llr[4], cut);
+    body.push_back(cut[0]);
+    body.push_back(cut[1]);
+    tail = cut[2];
+  endfunction
+
+  // One run. In abort runs skew is the delay of the CMD write after the two
+  // last beats are queued (negative: ahead of them). In deadline runs the two
+  // beats are queued push_at cycles after X is bound.
+  task walk_case(bit deadline, int skew, int push_at, output longint close_at,
+                 output longint push_delay);
+    counters_t prior;
+    counters_t later;
+    log_entry_t entries[$];
+    fth_batch_plan plan;
+    fth_batch_plan illegal;
+    fth_job job;
+    fth_job dropped;
+    fth_stream_beat_t body[$];
+    fth_stream_beat_t tail[$];
+    fth_stream_beat_t last;
+    longint limit;
+    longint pushed;
+    bit [31:0] held;
+    int walked;
+    int after;
+    int at;
+    int logged;
+    string what;
+
+    close_at = -1;
+    push_delay = -1;
+    what = deadline ? $sformatf("deadline, beats %0d cycles after the bind", push_at) :
+        $sformatf("SRCH_ABORT, CMD write %0d cycles after the beats", skew);
+    read_counters(prior);
+    drain_log(entries);
+
+    // X, then an illegal batch whose beat ends X
+    plan = walk_batch(deadline ? WALK_DEADLINE : 0);
+    env.host.submit(plan, job);
+    job.batch.abort_window = !deadline;
+    illegal = base.small_batch();
+    illegal.desc.rnti[1] = illegal.desc.rnti[0];
+    env.host.submit(illegal, dropped);
+    env.traffic.make_all_llrs(illegal);
+    env.traffic.cand_beats(dropped.batch.seq, 0, illegal.llr[0], tail);
+    closer.watch(job.batch.seq, dropped.batch.seq);
+
+    walk_beats(plan, job.batch.seq, body, last);
+    tail.push_front(last);
+    tail = tail[0:1];
+    env.llr.push(body);
+    limit = env.ctl.cycle + 20000;
+    while ((closer.bind_cycle < 0 || !env.llr.idle()) && env.ctl.cycle < limit)
+      @(posedge env.ctl.clk);
+    check(closer.bind_cycle >= 0, $sformatf("%0s: X never bound", what));
+
+    // The two last beats and the close
+    env.llr.stall_percent = 0;
+    env.apb.idle_percent = 0;
+    if (deadline) begin
+      while (env.ctl.cycle < closer.bind_cycle + push_at) @(posedge env.ctl.clk);
+      pushed = env.ctl.cycle;
+      env.llr.push(tail);
+    end else begin
+      wait_cycles(WALK_SETTLE);
+      pushed = env.ctl.cycle;
+      fork
+        begin
+          if (skew < 0) wait_cycles(-skew);
+          env.llr.push(tail);
+        end
+        begin
+          if (skew > 0) wait_cycles(skew);
+          env.apb.write(REG_CMD, 32'h1);
+        end
+      join
+      if (skew < 0) pushed -= skew;
+    end
+    env.wait_done(base.timeout_for(2 * WALK_CANDS), what);
+    env.llr.stall_percent = 20;
+    env.apb.idle_percent = 30;
+    env.read_reg(REG_ERRLOG_STAT, held);
+    close_at = closer.close_cycle - closer.bind_cycle;
+    push_delay = closer.beat_cycle - pushed;
+    next_job(what);
+    read_counters(later);
+    drain_log(entries);
+    if (!job.done) return;
+
+    // Outcomes of the walked candidates
+    walked = 0;
+    for (int c = 4; c < WALK_CANDS; c++) begin
+      int bad;
+      int aborted;
+      bad = 0;
+      aborted = 0;
+      foreach (job.batch.hyps[h]) begin
+        if (job.batch.hyps[h].cand != c) continue;
+        if (job.batch.observed[h] == HYP_LLR_ERROR) bad++;
+        if (job.batch.observed[h] == HYP_ABORTED) aborted++;
+      end
+      check(bad == 2 || aborted == 2, $sformatf(
+            "%0s: candidate %0d has %0d HYP_LLR_ERROR and %0d HYP_ABORTED of 2", what, c, bad,
+            aborted));
+      if (bad != 0) walked++;
+      foreach (closer.event_cycle[i]) begin
+        if (closer.event_cand[i] == c && closer.event_bad[i] && closer.close_cycle >= 0 &&
+            closer.event_cycle[i] > closer.close_cycle) begin
+          check(bad == 0, $sformatf(
+                "%0s: candidate %0d took HYP_LLR_ERROR from an event %0d cycles after the close",
+                what, c, closer.event_cycle[i] - closer.close_cycle));
+        end
+      end
+    end
+
+    // A close before the ending beat leaves no walk
+    if (closer.close_cycle >= 0 && closer.beat_cycle >= 0 && closer.close_cycle < closer.beat_cycle)
+      check(walked == 0, $sformatf("%0s: %0d candidates walked after a close %0d cycles earlier",
+                                   what, walked, closer.beat_cycle - closer.close_cycle));
+
+    // Counters and log: candidate 1 is logged, walked ones are counted only
+    check(delta(prior, later, CNT_LLR_ERR) == 1 + walked, $sformatf(
+          "%0s: CNT_LLR_ERR moved by %0d, records show %0d walked candidates and 1 logged",
+          what, delta(prior, later, CNT_LLR_ERR), walked));
+    logged = 0;
+    foreach (entries[i]) begin
+      if (entries[i][3:0] == LOG_LLR && entries[i][31:16] == 16'(job.batch.seq) &&
+          int'(entries[i][11:6]) == 1)
+        logged++;
+    end
+    check(entries.size() == 1 && logged == 1, $sformatf(
+          "%0s: %0d log entries, %0d of them for candidate 1", what, entries.size(), logged));
+    check(held[4:0] == 5'(entries.size()), $sformatf(
+          "%0s: %0d log entries at the status, %0d after the next batch", what, held[4:0],
+          entries.size()));
+
+    after = closer.bad_after_close(1'b0);
+    at = closer.bad_after_close(1'b1);
+    $display("tb_top: ras_close_walk: %0s: %0s; abort %0s, close %0s after the ending beat; %0d walked candidates, bad events %0d in the close cycle and %0d after it; CNT_LLR_ERR +%0d",
+             what, job_code(job),
+             (closer.abort_cycle < 0) ? "none" : $sformatf("%0d", closer.abort_cycle - closer.beat_cycle),
+             (closer.close_cycle < 0) ? "none" : $sformatf("%0d", closer.close_cycle - closer.beat_cycle),
+             walked, at, after, delta(prior, later, CNT_LLR_ERR));
+    closer.watch(-1, -1);
+  endtask
+
+  task t_close_walk();
+    longint close_at;
+    longint push_delay;
+    longint calibrated;
+    longint latency;
+    env.begin_test();
+    if (!closer_running) begin
+      closer_running = 1'b1;
+      fork
+        closer.run();
+      join_none
+    end
+    // Past a skew of 6 the steps widen, to reach closes after the whole walk
+    latency = 3;
+    for (int skew = -4; skew <= 22; skew += (skew < 6) ? 1 : 4) begin
+      walk_case(1'b0, skew, 0, close_at, push_delay);
+      if (push_delay > 0) latency = push_delay;
+    end
+
+    // The first deadline run finds the close, the others move the beats across it
+    walk_case(1'b1, 0, WALK_DEADLINE + 100, calibrated, push_delay);
+    check(calibrated > 0, "deadline: no close seen");
+    if (calibrated <= 0) return;
+    for (int offset = -5; offset <= 5; offset++) begin
+      walk_case(1'b1, 0, int'(calibrated - latency - offset), close_at, push_delay);
+    end
   endtask
 
   // WINNING PATH'S BIT MEMORY
