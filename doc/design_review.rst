@@ -268,7 +268,12 @@ leaves nothing behind that a later candidate adds to, and ingest never waits
 for the accumulator or the banks. One case was left open: a close in the
 cycle of the beat that ends the same batch lets the end walk send
 CAND_LLR_ERROR events after the close, and its handling in fth_srch was not
-checked. The faults below were shown.
+checked. The ``tb_top`` test ``ras_close_walk`` (``make test-top_close``)
+now moves SRCH_ABORT and the deadline across that beat. fth_srch gives every
+hypothesis whose event comes after the close HYP_ABORTED, with one record
+each and one status, but CNT_LLR_ERR counts those candidates as well, which
+the interface does not allow. This is a known issue. The faults below were
+shown.
 
 .. list-table::
    :header-rows: 1
@@ -312,6 +317,9 @@ checked. The faults below were shown.
        is counted, so a model written from it would expect 1.
      - low
      - ``interface.rst`` now says that the counters count reads.
-     - Not yet written: a counter check for a flipped word loaded by
-       siblings at N = 128.
+     - ``tb_top`` test ``ras_llr_reads`` (``make test-top_ras``): passes,
+       CNT_UNC_LLR +8 for a double flip in word 2 of an AL 1 and of an AL 2
+       candidate loaded by four siblings. The interface does not say which
+       words are read twice, so the test holds the count between one and
+       two per sibling load.
 

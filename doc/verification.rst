@@ -213,7 +213,9 @@ hand-made descriptors, beats and decode results.
        and once compiled beforehand, when each hypothesis goes out as its
        candidate ends. Each dispatch to result is measured as in
        ``perf_latency``, results are checked against the model, and each
-       must be at most 900 cycles.
+       must be at most 900 cycles. Beside it the test prints the cycles from
+       dispatch to the address handshake of the hypothesis's record write,
+       with no limit of its own.
      - latency target, design review C1
      - fails on seed 1, 876 to 961 cycles landed, up to 1,052 streaming and
        up to 959 with the program compiled (``make test-top_load``, a
@@ -259,6 +261,16 @@ Something that the four engines share after the load holds them in turn, and
 the result path of fth_srch is the first suspect. The case runs as its own
 group, ``make test-top_load``, which ``make test`` reports as a known
 failure.
+
+The record writes point the same way. On seed 1 the landed run gave 876,
+904, 934 and 962 cycles from dispatch to result and 904, 931, 965 and 989
+from dispatch to the record write, so each record follows its result by 27
+to 31 cycles, the deinterleaver's time for a detection. The result of each
+of the second to fourth hypotheses was taken between two cycles before and
+four cycles after the record write of the one before it. Records are written
+one at a time, so the results appear to wait for the record path. This is
+read from the timing only and was not traced in the RTL. In the two streaming
+runs the record writes came 27 to 31 cycles after their results as well.
 
 In ``ingest_levels`` on the RTL before the sub-banks every gap came before
 the third beat of the candidate after a fall in level, up to 25 cycles after
@@ -656,6 +668,39 @@ Tests
        interrupt is raised.
      - requirements
      - passes, seeds 1 to 3
+   * - ``ras_llr_reads``
+     - A double flip in word 2 of candidate 0, at N = 128 (AL 1) and N = 256
+       (AL 2). Four sizes are enabled on the candidate, so four sibling
+       loads read the word, and a second candidate with the same sizes must
+       not fail. The batch lands with every engine disabled, the word is
+       flipped in both banks, and the engines are then enabled together.
+       Every hypothesis of the candidate gives HYP_MEM_ERROR with one ECC
+       log entry, the status carries JOB_HYP_ERRORS, CNT_ECC_UNCORR and
+       CNT_UNC_LLR move by the same amount and no other CNT_UNC counter
+       moves. The interface counts every read and says that some words are
+       read twice at these sizes, but not which, so CNT_UNC_LLR is held
+       between one and two counts per sibling load and the count is printed.
+     - review D3
+     - passes, CNT_UNC_LLR +8 for four loads at both sizes
+   * - ``ras_close_walk``
+     - Batch X has 12 AL 1 candidates: three good, one a beat short, one
+       cut off after three beats and seven never sent. The first beat of
+       an illegal batch behind it ends X's ingest, so the cut and missing
+       candidates fail in the end walk unless X closes first. SRCH_ABORT is
+       written from 4 cycles before to 22 cycles after that beat is queued,
+       and in a second series the deadline falls from 5 cycles before to 5
+       after it. Every batch has one status and every hypothesis one
+       record, with HYP_ABORTED or an outcome the model allows, both
+       hypotheses of a walked candidate agree, a candidate that takes
+       HYP_LLR_ERROR does so from an event sent before the close, X's only
+       log entry is the short candidate's and none appears after X's
+       status, CNT_LLR_ERR equals the logged candidate plus the candidates
+       with HYP_LLR_ERROR, and the next batch gives JOB_OK. The close and
+       the candidate events are seen on the search interface of fth_llr
+       through probes.
+     - review of the sub-banks, open case
+     - fails on seed 1, CNT_LLR_ERR counts walked candidates that end
+       HYP_ABORTED (``make test-top_close``, a known issue)
 
 Results
 ^^^^^^^
@@ -717,10 +762,41 @@ test checks against 2,000 cycles.
    * - rate matcher frame buffer, double flip
      - 216
      - JOB_MEM_ERROR with a frame cut at 1,472 of 8,192 bits, abort flag set
+   * - LLR bank word loaded by four siblings, double flip
+     - 36 (N = 128), 37 (N = 256)
+     - seed 1 only, from the engine enable. The four siblings failed and
+       CNT_UNC_LLR moved by 8 at each size.
    * - CRC entry, one flipped bit
      - 95 (163 at most on seeds 1 to 3)
      - only the hypothesis of the flipped frame failed, on all four
        engines, both frames and both batch slots
+
+In ``ras_close_walk`` on seed 1 the end walk sent its eight CAND_LLR_ERROR
+events 8 to 15 cycles after the ending beat was taken at the port, and X's
+own last beat was taken in the cycle before that beat. Offsets below are the
+close on the search interface of fth_llr less the cycle of the ending beat.
+
+- Close 2 cycles before to 0 cycles after the beat (SRCH_ABORT written 4 to
+  2 cycles before it), and close 5 to 0 cycles before it from the deadline:
+  no walk, every hypothesis of the cut and missing candidates HYP_ABORTED,
+  CNT_LLR_ERR +1. These pass.
+- Close 1 to 8 cycles after the beat, by SRCH_ABORT or the deadline: all
+  eight events came after the close (at +8, one in its cycle). fth_srch gave
+  all 16 hypotheses HYP_ABORTED with one record each, and the batch one
+  status, but CNT_LLR_ERR moved by 9 where the interface gives 1.
+- Close 12 cycles after: four events before the close, three candidates
+  HYP_LLR_ERROR, CNT_LLR_ERR +9 where 4 is expected. Close 16 cycles after:
+  eight events before it, seven candidates HYP_LLR_ERROR, +9 where 8 is
+  expected. An event sent in the cycle before the close already ended
+  HYP_ABORTED, which the ordering rule allows.
+- Close 20 and 24 cycles after: the whole walk came first, eight candidates
+  HYP_LLR_ERROR, CNT_LLR_ERR +9. These pass.
+
+In every run each batch had one status and each hypothesis one record, no
+record or error log entry came after X's status, and the next batch gave
+JOB_OK with the model's results. The design notes count each candidate
+failed by the end walk in CNT_LLR_ERR, closed or not, which is what the
+counter shows.
 
 The scrub read as busy until cycle 2,046 after reset and as clear from cycle
 2,048, within one APB access of the stated 2,048 cycles. In the quarantine
@@ -749,9 +825,12 @@ through internal signals of fth_crc and fth_pe (``crc_started``,
 Running
 ^^^^^^^
 
-``make test-top_ras`` runs the nine tests in one ``tb_top`` run. The plusarg
-``+RAS_ROUNDS`` sets the soak length (16 by default). The whole group runs
-about 310,000 cycles on seed 1.
+``make test-top_ras`` runs the ten tests in one ``tb_top`` run.
+``ras_close_walk`` runs as its own group, ``make test-top_close``, which
+``make test`` reports as a known failure, and it runs about 63,000 cycles.
+The plusarg ``+RAS_ROUNDS`` sets the soak length (16 by default). The whole
+group runs about 320,000 cycles on seed 1 (161 seconds of wall time on a
+loaded machine).
 
 Unit testbenches
 ----------------

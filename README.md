@@ -216,7 +216,17 @@ today's fth_llr. Its last results:
   after dispatch, as a lone load does. The results come about 28 cycles
   apart in dispatch order, so a resource that the engines share after the
   load holds them in turn. It has not been traced (`doc/design_review.rst`,
-  C1).
+  C1). Each result is taken near the record write of the hypothesis before
+  it, 27 to 31 cycles after that one's result, which points at the record
+  path of fth_srch (Fathom-SCL verification, "Tests").
+- A batch closed by SRCH_ABORT or its deadline while the end walk of its
+  ingest runs still has the walk's LLR error events counted. When the close
+  comes 1 to 16 cycles after the first beat of the next batch, fth_srch
+  correctly gives the cut and missing candidates HYP_ABORTED, but
+  CNT_LLR_ERR counts every walked candidate, where the interface counts only
+  candidates that get HYP_LLR_ERROR or are logged (`make test-top_close`,
+  ras_close_walk, a known failure; Fathom-SCL design review, "Review of the
+  sub-banks").
 - The engine load bound of `tb_llr` (61 cycles, `make test-llr`) is the
   latency budget of the top level, not a bound derived from the read
   arbitration. The worst load found is 48 cycles, in a directed case of
