@@ -262,15 +262,20 @@ the result path of fth_srch is the first suspect. The case runs as its own
 group, ``make test-top_load``, which ``make test`` reports as a known
 failure.
 
-The record writes point the same way. On seed 1 the landed run gave 876,
+We ran the case again with the record write time added (``make
+test-top_load``, seed 1, plain ``tb_top`` build). The landed run gave 876,
 904, 934 and 962 cycles from dispatch to result and 904, 931, 965 and 989
 from dispatch to the record write, so each record follows its result by 27
-to 31 cycles, the deinterleaver's time for a detection. The result of each
+to 31 cycles, near the 25 that the design notes give a detection's record
+(two cycles and the deinterleaver's 23). The result of each
 of the second to fourth hypotheses was taken between two cycles before and
-four cycles after the record write of the one before it. Records are written
-one at a time, so the results appear to wait for the record path. This is
-read from the timing only and was not traced in the RTL. In the two streaming
-runs the record writes came 27 to 31 cycles after their results as well.
+four cycles after the record write of the one before it, and records are
+written one at a time. The streaming run gave 932 to 1,034 cycles to the
+result. With the program compiled beforehand the four were dispatched 54 to
+108 cycles apart, their records never met, and each still took 958 or 959
+cycles to its result, so the record path does not explain that run. These
+figures differ from the ones above by up to 18 cycles, and we did not look
+into why. Nothing here was traced in the RTL.
 
 In ``ingest_levels`` on the RTL before the sub-banks every gap came before
 the third beat of the candidate after a fall in level, up to 25 cycles after
@@ -681,7 +686,7 @@ Tests
        read twice at these sizes, but not which, so CNT_UNC_LLR is held
        between one and two counts per sibling load and the count is printed.
      - review D3
-     - passes, CNT_UNC_LLR +8 for four loads at both sizes
+     - passes on seeds 1 to 3, CNT_UNC_LLR +8 for four loads at both sizes
    * - ``ras_close_walk``
      - Batch X has 12 AL 1 candidates: three good, one a beat short, one
        cut off after three beats and seven never sent. The first beat of
@@ -699,8 +704,8 @@ Tests
        the candidate events are seen on the search interface of fth_llr
        through probes.
      - review of the sub-banks, open case
-     - fails on seed 1, CNT_LLR_ERR counts walked candidates that end
-       HYP_ABORTED (``make test-top_close``, a known issue)
+     - fails on seeds 1 to 3, CNT_LLR_ERR counts walked candidates that
+       end HYP_ABORTED (``make test-top_close``, a known issue)
 
 Results
 ^^^^^^^
@@ -764,14 +769,15 @@ test checks against 2,000 cycles.
      - JOB_MEM_ERROR with a frame cut at 1,472 of 8,192 bits, abort flag set
    * - LLR bank word loaded by four siblings, double flip
      - 36 (N = 128), 37 (N = 256)
-     - seed 1 only, from the engine enable. The four siblings failed and
-       CNT_UNC_LLR moved by 8 at each size.
+     - from the engine enable, 31 to 52 on seeds 2 and 3 run alone. The four
+       siblings failed and CNT_UNC_LLR moved by 8 at each size.
    * - CRC entry, one flipped bit
      - 95 (163 at most on seeds 1 to 3)
      - only the hypothesis of the flipped frame failed, on all four
        engines, both frames and both batch slots
 
-In ``ras_close_walk`` on seed 1 the end walk sent its eight CAND_LLR_ERROR
+In ``ras_close_walk`` on seeds 1 to 3, which gave the same cycles, the end
+walk sent its eight CAND_LLR_ERROR
 events 8 to 15 cycles after the ending beat was taken at the port, and X's
 own last beat was taken in the cycle before that beat. Offsets below are the
 close on the search interface of fth_llr less the cycle of the ending beat.

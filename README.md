@@ -216,9 +216,11 @@ today's fth_llr. Its last results:
   after dispatch, as a lone load does. The results come about 28 cycles
   apart in dispatch order, so a resource that the engines share after the
   load holds them in turn. It has not been traced (`doc/design_review.rst`,
-  C1). Each result is taken near the record write of the hypothesis before
-  it, 27 to 31 cycles after that one's result, which points at the record
-  path of fth_srch (Fathom-SCL verification, "Tests").
+  C1). With every LLR landed, each result is taken within a few cycles of
+  the record write of the hypothesis before it, but with the program
+  compiled beforehand four hypotheses dispatched 54 to 108 cycles apart
+  still take 958 or 959 cycles each, so the record path is not the whole
+  story (Fathom-SCL verification, "Tests").
 - A batch closed by SRCH_ABORT or its deadline while the end walk of its
   ingest runs still has the walk's LLR error events counted. When the close
   comes 1 to 16 cycles after the first beat of the next batch, fth_srch
