@@ -267,11 +267,11 @@ test-top_load``, seed 1, plain ``tb_top`` build). The landed run gave 876,
 904, 934 and 962 cycles from dispatch to result and 904, 931, 965 and 989
 from dispatch to the record write, so each record follows its result by 27
 to 31 cycles, near the 25 that the design notes give a detection's record
-(two cycles and the deinterleaver's 23). The result of each
-of the second to fourth hypotheses was taken between two cycles before and
-four cycles after the record write of the one before it, and records are
-written one at a time. The streaming run gave 932 to 1,034 cycles to the
-result. With the program compiled beforehand the four were dispatched 54 to
+(two cycles and the deinterleaver's 23). The result of each of the second
+to fourth hypotheses was taken between two cycles before and four cycles
+after the record write of the one before it, and records are written one at
+a time. The streaming run gave 932 to 1,034 cycles to the result. With the
+program compiled beforehand the four were dispatched 54 to
 108 cycles apart, their records never met, and each still took 958 or 959
 cycles to its result, so the record path does not explain that run. These
 figures differ from the ones above by up to 18 cycles, and we did not look
@@ -777,10 +777,10 @@ test checks against 2,000 cycles.
        engines, both frames and both batch slots
 
 In ``ras_close_walk`` on seeds 1 to 3, which gave the same cycles, the end
-walk sent its eight CAND_LLR_ERROR
-events 8 to 15 cycles after the ending beat was taken at the port, and X's
-own last beat was taken in the cycle before that beat. Offsets below are the
-close on the search interface of fth_llr less the cycle of the ending beat.
+walk sent its eight CAND_LLR_ERROR events 8 to 15 cycles after the ending
+beat was taken at the port, and X's own last beat was taken in the cycle
+before that beat. Offsets below are the close on the search interface of
+fth_llr less the cycle of the ending beat.
 
 - Close 2 cycles before to 0 cycles after the beat (SRCH_ABORT written 4 to
   2 cycles before it), and close 5 to 0 cycles before it from the deadline:
@@ -800,9 +800,9 @@ close on the search interface of fth_llr less the cycle of the ending beat.
 
 In every run each batch had one status and each hypothesis one record, no
 record or error log entry came after X's status, and the next batch gave
-JOB_OK with the model's results. The design notes count each candidate
-failed by the end walk in CNT_LLR_ERR, closed or not, which is what the
-counter shows.
+JOB_OK with the model's results. The design notes count in CNT_LLR_ERR each
+candidate that the end walk fails and make no exception for a closed batch,
+which matches what the counter shows.
 
 The scrub read as busy until cycle 2,046 after reset and as clear from cycle
 2,048, within one APB access of the stated 2,048 cycles. In the quarantine
