@@ -271,9 +271,9 @@ to 31 cycles, near the 25 that the design notes give a detection's record
 to fourth hypotheses was taken between two cycles before and four cycles
 after the record write of the one before it, and records are written one at
 a time. The streaming run gave 932 to 1,034 cycles to the result. With the
-program compiled beforehand the four were dispatched 54 to
-108 cycles apart, their records never met, and each still took 958 or 959
-cycles to its result, so the record path does not explain that run. These
+program compiled beforehand the four were dispatched 54 to 108 cycles apart,
+their records never met, and each still took 958 or 959 cycles to its
+result, so the record path does not explain that run. These
 figures differ from the ones above by up to 18 cycles, and we did not look
 into why. Nothing here was traced in the RTL.
 
