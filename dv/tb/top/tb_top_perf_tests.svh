@@ -20,6 +20,10 @@ class fth_perf_decode;
   longint dispatch_cycle;
   longint result_cycle;  // -1 until the result is taken
   longint first_instr_cycle;  // -1 until the frame takes its first instruction
+  longint load_cycle;  // -1 until the engine's load request is taken
+  longint loaded_cycle;  // -1 until the last load beat
+  int cand;
+  int prog;
   fth_hyp_code_e code;
 
   function int latency();
@@ -51,6 +55,10 @@ class fth_top_perf_tests;
   longint first_wait_sum;  // request to first instruction
   int first_wait_max;
   int first_waits;
+
+  // Candidate events and compiles, for the perf_mixed trace
+  longint cand_cycle[int];
+  longint compiled_cycle[int];
 
   function new(fth_top_tests base);
     this.base = base;
@@ -84,6 +92,8 @@ class fth_top_perf_tests;
     first_wait_sum = 0;
     first_wait_max = 0;
     first_waits = 0;
+    cand_cycle.delete();
+    compiled_cycle.delete();
   endfunction
 
   task start_probes();
@@ -107,6 +117,7 @@ class fth_top_perf_tests;
         continue;
       end
       probe_engines();
+      probe_search();
       for (int s = 0; s < STREAMS; s++) probe_queue(s);
     end
   endtask
@@ -123,8 +134,14 @@ class fth_top_perf_tests;
         decode.dispatch_cycle = env.ctl.cycle;
         decode.result_cycle = -1;
         decode.first_instr_cycle = -1;
+        decode.load_cycle = -1;
+        decode.loaded_cycle = -1;
+        decode.cand = int'(tb_top.dut.disp.cand);
+        decode.prog = int'(tb_top.dut.disp.prog);
         decodes.push_back(decode);
       end
+      if (tb_top.dut.load_req_valid[e] && tb_top.dut.load_req_ready[e]) mark_load(e, 1'b0);
+      if (tb_top.dut.load_valid[e] && tb_top.dut.load_last[e]) mark_load(e, 1'b1);
       if (tb_top.dut.res_valid[e] && tb_top.dut.res_ready[e]) begin
         bit matched;
         foreach (decodes[i]) begin
@@ -144,6 +161,31 @@ class fth_top_perf_tests;
                    ));
       end
     end
+  endfunction
+
+  // An engine loads its frames in dispatch order, one at a time.
+  function void mark_load(int engine, bit done);
+    foreach (decodes[i]) begin
+      if (decodes[i].engine != engine) continue;
+      if (!done && decodes[i].load_cycle < 0) begin
+        decodes[i].load_cycle = env.ctl.cycle;
+        return;
+      end
+      if (done && decodes[i].load_cycle >= 0 && decodes[i].loaded_cycle < 0) begin
+        decodes[i].loaded_cycle = env.ctl.cycle;
+        return;
+      end
+    end
+  endfunction
+
+  function void probe_search();
+    int cand;
+    int slot;
+    cand = int'(tb_top.dut.llr_cand.cand);
+    slot = int'(tb_top.dut.cmp_slot);
+    if (tb_top.dut.llr_cand_valid && !cand_cycle.exists(cand)) cand_cycle[cand] = env.ctl.cycle;
+    if (tb_top.dut.cmp_done_valid && !compiled_cycle.exists(slot))
+      compiled_cycle[slot] = env.ctl.cycle;
   endfunction
 
   function void sample_queue(int s, output bit start, output bit stop, output bit pop,
@@ -352,12 +394,44 @@ class fth_top_perf_tests;
     if (!job.done) return;
     base.check_sent(job);
     void'(base.beats_of_seq(job.batch.seq, first, last));
+    if ($test$plusargs("PERF_TRACE")) trace_mixed(job, last);
     $display(
         "tb_top: perf_mixed: 64 hypotheses, 16 programs, last LLR to last record %0d cycles (limit %0d), %0d dispatches",
         job.last_record_cycle - last, THROUGHPUT_LIMIT, decodes.size());
     base.check(job.last_record_cycle > last && job.last_record_cycle - last <= THROUGHPUT_LIMIT,
                "perf_mixed: throughput target missed");
   endtask
+
+  // Cycles from the last LLR, a dash for an event not seen
+  function void trace_mixed(fth_job job, longint last);
+    foreach (cand_cycle[c]) begin
+      $display("tb_top: perf_mixed: candidate %0d event %0d", c, cand_cycle[c] - last);
+    end
+    foreach (compiled_cycle[p]) begin
+      $display("tb_top: perf_mixed: program %0d compiled %0d", p, compiled_cycle[p] - last);
+    end
+    foreach (decodes[i]) begin
+      fth_perf_decode decode;
+      string load;
+      string first;
+      string result;
+      string record;
+      decode = decodes[i];
+      load   = {since(decode.load_cycle, last), " to ", since(decode.loaded_cycle, last)};
+      first  = since(decode.first_instr_cycle, last);
+      result = since(decode.result_cycle, last);
+      record = "-";
+      if (job.record_cycle.exists(decode.hyp)) record = since(job.record_cycle[decode.hyp], last);
+      $display(
+          "tb_top: perf_mixed: hyp %0d cand %0d prog %0d engine %0d %0s dispatch %0d load %0s first instruction %0s result %0s record %0s %0s",
+          decode.hyp, decode.cand, decode.prog, decode.engine, decode.idle_engine ? "idle" : "busy",
+          decode.dispatch_cycle - last, load, first, result, record, decode.code.name());
+    end
+  endfunction
+
+  function string since(longint cycle, longint last);
+    return (cycle < 0) ? "-" : $sformatf("%0d", cycle - last);
+  endfunction
 
   // DISPATCH-TO-RESULT LATENCY ON AN IDLE ENGINE
   task t_latency();

@@ -10,6 +10,7 @@ class fth_job;
   longint        last_resp_cycle;
   longint        first_record_cycle;  // first record write address handshake
   longint        last_record_cycle;  // last record write data beat
+  longint        record_cycle[int];  // last data beat of each record, by hypothesis
 
   // Status
   bit            done;
@@ -123,6 +124,7 @@ class fth_scoreboard;
       foreach (jobs[seq]) begin
         fth_job job;
         int offset;
+        int hyp;
         job = jobs[seq];
         if (!job.in_region(addr)) continue;
         owned  = 1'b1;
@@ -132,11 +134,14 @@ class fth_scoreboard;
         if (burst.resp.size() != 0 && burst.resp[0] != RESP_OKAY)
           job.failed_writes[offset] = burst.data[b];
         if (burst.resp_cycle > job.last_resp_cycle) job.last_resp_cycle = burst.resp_cycle;
+        hyp = offset / 2;
         if (offset < 2 * job.batch.hyps.size()) begin
           if (job.first_record_cycle < 0 || burst.addr_cycle < job.first_record_cycle) begin
             job.first_record_cycle = burst.addr_cycle;
           end
           if (burst.data_cycle > job.last_record_cycle) job.last_record_cycle = burst.data_cycle;
+          if (!job.record_cycle.exists(hyp) || burst.data_cycle > job.record_cycle[hyp])
+            job.record_cycle[hyp] = burst.data_cycle;
         end
       end
       if (!owned)
