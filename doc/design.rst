@@ -3101,19 +3101,19 @@ test               result with seed 1
 =================  ===========================================================
 perf_engine_bound  64 hypotheses of A = 140 (AL 8 and AL 16), all LLRs landed
                    with ENGINE_EN at 0, then every engine enabled. The last
-                   record is written 9,402 cycles after the last LLR (limit
+                   record is written 9,220 cycles after the last LLR (limit
                    16,000). A hypothesis on the second frame of a busy engine
-                   takes up to 1,481 cycles from dispatch to result.
+                   takes up to 1,326 cycles from dispatch to result.
 perf_mixed         64 hypotheses of A = 81 to 84 on 16 candidates of AL 1 to
                    16, 16 programs compiled from a cold store, noiseless. The
-                   last record is written 7,388 cycles after the last LLR
+                   last record is written 7,476 cycles after the last LLR
                    (limit 16,000).
-perf_latency       A = 140 at AL 8 and at AL 16 on an idle engine, 879 cycles
+perf_latency       A = 140 at AL 8 and at AL 16 on an idle engine, 876 cycles
                    from dispatch to result for each (limit 900)
-perf_supply        in the perf_engine_bound run, 2,223 of 61,291 frame cycles
-                   (3.6 %) are instruction-supply stalls, and the queue is
-                   empty in 4,602 (7.5 %). A frame waits 106 cycles on average
-                   and 319 at most from its program request to its first
+perf_supply        in the perf_engine_bound run, 2,150 of 61,635 frame cycles
+                   (3.5 %) are instruction-supply stalls, and the queue is
+                   empty in 4,053 (6.6 %). A frame waits 78 cycles on average
+                   and 142 at most from its program request to its first
                    instruction.
 =================  ===========================================================
 
