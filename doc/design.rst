@@ -1213,6 +1213,52 @@ time is the request cycle, 32 sub-block cycles and four pipeline cycles. At
 N = 128 and 256 the punctured sub-blocks at the start of the walk need no
 read, so the first beats leave earlier.
 
+Mixed batch at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the sub-banks, ``perf_mixed`` of ``make test-top_perf`` (seed 1) writes
+its last record 7,476 cycles after the last LLR. The RTL before the
+sub-banks gave 7,388 in the coverage build and 7,393 in the plain build of
+``rtl/fth_top.f``. We did not trace the five cycles between those two
+builds. With ``+PERF_TRACE`` in ``TOP_RUN_FLAGS`` the test prints the
+candidate events, the compiles and the dispatch, load, first instruction,
+result and record of every hypothesis. We ran the perf group with this
+trace in a plain build of both RTL versions, the earlier one on a copy of
+its own testbench. The batch content and outcomes are the same in both runs
+(16 detections, 15 CRC failures, 33 early stops).
+
+====================================  ==================  ==================
+seed 1, cycles                        before sub-banks    sub-banks
+====================================  ==================  ==================
+load, request to last beat            39 to 85 (53.1)     33 to 37 (35.3)
+dispatch to first instruction, mean   93.9                76.8
+last compile done, after last LLR     3,981               3,979
+mean record write, after last LLR     3,783               3,741
+second-last record, after last LLR    7,341               7,114
+last record (hypothesis 63)           7,393               7,476
+====================================  ==================  ==================
+
+The extra cycles do not come from fth_llr. Every load is shorter, and 50 of
+the 64 records are written earlier. The 16 compiles run one at a time, 210
+to 345 cycles each by N, and end within two cycles of each other in the two
+runs. From the 23rd dispatch on every hypothesis goes to the second frame of
+a busy engine, where the decode time depends on the other frame. Frames that end earlier
+change the dispatch order at the last compile. Two frames free up just
+before program 15 is ready, so hypotheses 42 and 44 go ahead of 35 and 39,
+which need it. The eight frames then end in a different pattern. Hypothesis
+63 waits for the first of them, is dispatched 53 cycles later (6,545
+against 6,492) and takes 30 cycles longer to its record on a shared engine.
+The last record is therefore set by how the final decodes pack onto the
+frames, and a change of a few cycles upstream moves it either way.
+
+Other payloads and RNTIs show the same. Over seeds 1 to 24 of ``make
+test-top TOP_TEST=perf_mixed TOP_SEED=<seed>`` (the test alone, so its
+payloads differ from those of the group run) the sub-bank RTL is faster in
+22 seeds and slower in 2 (by 52 and 5 cycles). The last record comes at
+7,390 cycles on average against 7,458, and at 7,517 at most against 7,614.
+The mean record time is earlier in every seed, by 18 to 63 cycles. We
+therefore changed no RTL for this figure.
+
 Synthesis
 ~~~~~~~~~
 

@@ -238,7 +238,9 @@ level, and 2,150 instruction-supply stall cycles in 61,635 frame cycles
 (3.5 %). These are the figures of the coverage build of the sub-bank RTL.
 Before the sub-banks the same tests gave 4,701, 9,402, 7,388 and 879
 cycles and 3.6 %, so the mixed batch is 88 cycles slower and the rest are
-faster.
+faster. The 88 cycles come from the way the last decodes pack onto the
+engine frames, not from fth_llr (Fathom-SCL design notes, "Mixed batch at
+the top level").
 
 With four loads from one bank, dispatch to result misses 900 cycles in
 every run of ``perf_load_contention``, on the RTL before the sub-banks and

@@ -221,9 +221,13 @@ today's fth_llr. Its last results:
   latency budget of the top level, not a bound derived from the read
   arbitration. The worst load found is 48 cycles, in a directed case of
   writes that clash with four loads (`doc/design_review.rst`, D1).
-- The worst mixed batch (`perf_mixed`) takes 7,476 cycles after the last
-  LLR, 88 more than before the sub-banks. It is within its 16,000, but the
-  cause has not been traced. The other throughput figures improved.
+- The worst mixed batch (`perf_mixed`, `make test-top_perf`) takes 7,476
+  cycles after the last LLR with seed 1, 88 more than before the sub-banks.
+  It is within its 16,000. The cause is the packing of the last decodes onto
+  the engine frames, not fth_llr: every load is shorter, 50 of the 64
+  records come earlier, and over seeds 1 to 24 of the test alone the
+  sub-bank RTL is faster in 22 (Fathom-SCL design notes, "Mixed batch at
+  the top level"). The other throughput figures improved.
 - A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
   two-core machine. `make ci` now runs its parts side by side and its C++
   builds through ccache. From CPU times measured part by part on a loaded
