@@ -1217,15 +1217,16 @@ Mixed batch at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With the sub-banks, ``perf_mixed`` of ``make test-top_perf`` (seed 1) writes
-its last record 7,476 cycles after the last LLR. The RTL before the
-sub-banks gave 7,388 in the coverage build and 7,393 in the plain build of
-``rtl/fth_top.f``. We did not trace the five cycles between those two
-builds. With ``+PERF_TRACE`` in ``TOP_RUN_FLAGS`` the test prints the
-candidate events, the compiles and the dispatch, load, first instruction,
-result and record of every hypothesis. We ran the perf group with this
-trace in a plain build of both RTL versions, the earlier one on a copy of
-its own testbench. The batch content and outcomes are the same in both runs
-(16 detections, 15 CRC failures, 33 early stops).
+its last record 7,476 cycles after the last LLR. The figure of 7,388 for
+the RTL before the sub-banks comes from a coverage run. A plain build of the
+commit before the sub-banks gives 7,393, also with another random initial
+state, and we did not trace the five cycles. With ``+PERF_TRACE`` in
+``TOP_RUN_FLAGS`` the test prints the candidate events, the compiles and the
+dispatch, load, first instruction, result and record of every hypothesis.
+We ran the perf group with this trace in a plain build of both RTL
+versions, the earlier one on a copy of its own testbench. The batch content
+and outcomes are the same in both runs (16 detections, 15 CRC failures, 33
+early stops).
 
 ====================================  ==================  ==================
 seed 1, cycles                        before sub-banks    sub-banks
