@@ -1243,10 +1243,10 @@ The extra cycles do not come from fth_llr. Every load is shorter, and 50 of
 the 64 records are written earlier. The 16 compiles run one at a time, 210
 to 345 cycles each by N, and end within two cycles of each other in the two
 runs. From the 23rd dispatch on every hypothesis goes to the second frame of
-a busy engine, where the decode time depends on the other frame. Frames that end earlier
-change the dispatch order at the last compile. Two frames free up just
-before program 15 is ready, so hypotheses 42 and 44 go ahead of 35 and 39,
-which need it. The eight frames then end in a different pattern. Hypothesis
+a busy engine, where the decode time depends on the other frame. Frames
+that end earlier change the dispatch order at the last compile. Two frames
+free up just before program 15 is ready, so hypotheses 42 and 44 go ahead
+of 35 and 39, which need it. The eight frames then end in a different pattern. Hypothesis
 63 waits for the first of them, is dispatched 53 cycles later (6,545
 against 6,492) and takes 30 cycles longer to its record on a shared engine.
 The last record is therefore set by how the final decodes pack onto the
