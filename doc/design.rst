@@ -977,7 +977,9 @@ close before TLAST                     no log, transfer abandoned
 When an ahead beat ends a batch, a walk over its candidates (one a cycle,
 waiting for staging events) sends an LLR error event for each candidate
 that has none. The end event follows once the staging pipeline holds
-nothing of the bank. A closed batch gets no walk.
+nothing of the bank. A closed batch gets no walk, and a walk that meets the
+close of its bank steps over its remaining candidates without events, from
+the close cycle on.
 
 Loads
 ~~~~~

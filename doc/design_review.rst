@@ -277,12 +277,15 @@ leaves nothing behind that a later candidate adds to, and ingest never waits
 for the accumulator or the banks. One case was left open: a close in the
 cycle of the beat that ends the same batch lets the end walk send
 CAND_LLR_ERROR events after the close, and its handling in fth_srch was not
-checked. The ``tb_top`` test ``ras_close_walk`` (``make test-top_close``)
-now moves SRCH_ABORT and the deadline across that beat. fth_srch gives every
-hypothesis whose event comes after the close HYP_ABORTED, with one record
-each and one status, but CNT_LLR_ERR counts those candidates as well, which
-the interface does not allow. This is a known issue. The faults below were
-shown.
+checked. The ``tb_top`` test ``ras_close_walk`` (``make test-top_ras``)
+now moves SRCH_ABORT and the deadline across that beat. fth_srch gave every
+hypothesis whose event came after the close HYP_ABORTED, with one record
+each and one status, but CNT_LLR_ERR counted those candidates as well. The
+end walk now sends no event once its bank is closed (in the close cycle
+too), and the interface says that CNT_LLR_ERR counts the candidates
+reported before the close, including those reported between an abort and
+the close, whose hypotheses resolve as HYP_ABORTED. The test passes with
+that rule. The faults below were shown.
 
 .. list-table::
    :header-rows: 1

@@ -512,8 +512,13 @@ logged. Its hypotheses resolve as HYP_LLR_ERROR. A repeated candidate index in
 one batch drops the repeat's beats and logs an LLR error, and the first copy
 decides the candidate's outcome, malformed or not. A change of candidate
 index without TLAST ends the earlier candidate as malformed. CNT_LLR_DROP
-counts every beat that is not stored, and CNT_LLR_ERR every candidate that
-gets HYP_LLR_ERROR or is logged.
+counts every beat that is not stored. CNT_LLR_ERR counts every candidate
+that is logged and every candidate that the end of ingest reports in error.
+Reports of a batch stop when the search unit closes its bank (abort,
+deadline or completion), so a candidate not yet reported by then is not
+counted and its hypotheses resolve as HYP_ABORTED. A candidate reported in
+the few cycles between an abort and the close is counted, while its
+hypotheses resolve as HYP_ABORTED.
 
 Ingest sustains one beat per cycle while engines load, at every aggregation
 level and in any order of levels within a batch. The first beat of the next

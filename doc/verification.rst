@@ -699,15 +699,14 @@ Tests
        after it. Every batch has one status and every hypothesis one
        record, with HYP_ABORTED or an outcome the model allows, both
        hypotheses of a walked candidate agree, a candidate that takes
-       HYP_LLR_ERROR does so from an event sent before the close, X's only
-       log entry is the short candidate's and none appears after X's
-       status, CNT_LLR_ERR equals the logged candidate plus the candidates
-       with HYP_LLR_ERROR, and the next batch gives JOB_OK. The close and
-       the candidate events are seen on the search interface of fth_llr
-       through probes.
+       HYP_LLR_ERROR does so from an event sent before the close, no walk
+       event comes after the close cycle, X's only log entry is the short
+       candidate's and none appears after X's status, CNT_LLR_ERR equals
+       the logged candidate plus the walked candidates reported, and the
+       next batch gives JOB_OK. The close and the candidate events are seen
+       on the search interface of fth_llr through probes.
      - review of the sub-banks, open case
-     - fails on seeds 1 to 3, CNT_LLR_ERR counts walked candidates that
-       end HYP_ABORTED (``make test-top_close``, a known issue)
+     - passes on seed 1 (first run failed on seeds 1 to 3, see below)
 
 Results
 ^^^^^^^
@@ -802,9 +801,14 @@ fth_llr less the cycle of the ending beat.
 
 In every run each batch had one status and each hypothesis one record, no
 record or error log entry came after X's status, and the next batch gave
-JOB_OK with the model's results. The design notes count in CNT_LLR_ERR each
-candidate that the end walk fails and make no exception for a closed batch,
-which matches what the counter shows.
+JOB_OK with the model's results. The failures were of CNT_LLR_ERR alone,
+which counted every walked candidate while the interface counted only those
+with HYP_LLR_ERROR. fth_llr_ingest now ends the walk without events once the
+bank is closed, and the interface counts the candidates reported before the
+close. On that RTL, seed 1 gives no walk event after a close, and the
+closes 8, 12 and 16 cycles after the beat give 1, 5 and 8 reported
+candidates of which 0, 3 and 7 end HYP_LLR_ERROR, with CNT_LLR_ERR +2, +6
+and +9 (``make test-top_ras``, ras_close_walk).
 
 The scrub read as busy until cycle 2,046 after reset and as clear from cycle
 2,048, within one APB access of the stated 2,048 cycles. In the quarantine
@@ -833,9 +837,8 @@ through internal signals of fth_crc and fth_pe (``crc_started``,
 Running
 ^^^^^^^
 
-``make test-top_ras`` runs the ten tests in one ``tb_top`` run.
-``ras_close_walk`` runs as its own group, ``make test-top_close``, which
-``make test`` reports as a known failure, and it runs about 63,000 cycles.
+``make test-top_ras`` runs the eleven tests in one ``tb_top`` run.
+``ras_close_walk`` alone runs about 63,000 cycles.
 The plusarg ``+RAS_ROUNDS`` sets the soak length (16 by default). The whole
 group runs about 320,000 cycles on seed 1 (161 seconds of wall time on a
 loaded machine).
@@ -1560,12 +1563,12 @@ changes since the run, so whether a point is still missed is known only from
 a new run. This applies most to fth_llr_ingest, whose store path now also
 takes the first beat of the next batch (``pass_on``).
 
-- ``fth_llr_ingest.sv`` lines 296 to 298 and 303 to 309: a first beat that
+- ``fth_llr_ingest.sv`` lines 298 to 300 and 305 to 311: a first beat that
   is good and also the last of its candidate, and a malformed first beat
   (TKEEP or TLAST wrong). The first case cannot occur. Every value of the
   AL field gives a candidate of at least 7 beats (``al_beats``), so a first
   beat with TLAST is malformed and takes the second arm. Single arms at
-  lines 245, 261 and 279 of the same decision were missed as well.
+  lines 247, 263 and 281 of the same decision were missed as well.
 - ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
   frozen, which becomes a one-bit rate-1 leaf. We have not checked whether
   the walk can reach it.
@@ -1578,7 +1581,7 @@ takes the first beat of the next batch (``pass_on``).
 - Saturation arms: ``fth_ras`` restart and good-decode streak counters
   (lines 147 and 148), ``fth_csr`` pending count at 255 (line 413).
 - Single arms in ``fth_crc_buf`` (line 94), ``fth_frz`` (line 97),
-  ``fth_frz_walk`` (lines 179 and 281), ``fth_llr_ingest`` (line 495),
+  ``fth_frz_walk`` (lines 179 and 281), ``fth_llr_ingest`` (line 503),
   ``fth_ras`` (line 94) and ``fth_srch_prog`` (line 200). Every compile
   leaves W_HEAD, so the arm missed at ``fth_frz_walk`` line 179 is the wait
   there, which cannot happen inside fth_frz (see M02 under Mutants).

@@ -71,6 +71,7 @@ module fth_llr_ingest
   logic            [    NUM_BANKS-1:0]                            closed_r;
   logic            [    NUM_BANKS-1:0]                            ended_r;
   logic            [    NUM_BANKS-1:0]                            end_sent_r;
+  logic            [    NUM_BANKS-1:0]                            shut_r;  // closed, before or after its end
   logic            [    NUM_BANKS-1:0][BATCH_SEQ_W-1:0]           seq_r;
   logic            [    NUM_BANKS-1:0][     SLOT_W-1:0]           slot_r;
   logic            [    NUM_BANKS-1:0][ CAND_CNT_W-1:0]           count_r;
@@ -157,6 +158,7 @@ module fth_llr_ingest
   logic            [       CAND_W-1:0]                            walk_cand;
   logic                                                           walk_in_range;
   logic                                                           walk_emit;
+  logic                                                           walk_shut;
   logic                                                           walk_step;
   logic                                                           end_emit;
   logic            [       DEBT_W-1:0]                            drop_out;
@@ -396,18 +398,21 @@ module fth_llr_ingest
         closed_r[b]   <= 1'b0;
         ended_r[b]    <= 1'b0;
         end_sent_r[b] <= 1'b0;
+        shut_r[b]     <= 1'b0;
       end else begin
         if (bind_here) begin
           bound_r[b]    <= 1'b1;
           closed_r[b]   <= 1'b0;
           ended_r[b]    <= 1'b0;
           end_sent_r[b] <= 1'b0;
+          shut_r[b]     <= 1'b0;
         end else if (i_release_valid && i_release_bank == BANK_W'(b)) begin
           bound_r[b] <= 1'b0;
         end
         if (i_close_valid && i_close_bank == BANK_W'(b) && bound_r[b] && !ended_r[b]) begin
           closed_r[b] <= 1'b1;
         end
+        if (i_close_valid && i_close_bank == BANK_W'(b) && bound_r[b]) shut_r[b] <= 1'b1;
         if (end_ingest && ingest_here) ended_r[b] <= 1'b1;
         if (end_emit && end_bank == BANK_W'(b)) end_sent_r[b] <= 1'b1;
       end
@@ -459,10 +464,13 @@ module fth_llr_ingest
   assign end_bank = endq_bank_r[0];
   assign walk_cand = walk_cand_r[CAND_W-1:0];
   assign walk_in_range = (CAND_CNT_W'(walk_cand_r) < count_r[end_bank]);
+  // A walk that meets the close of its bank goes on without events, because
+  // the search unit has stopped taking them for that batch.
+  assign walk_shut = shut_r[end_bank] | (i_close_valid & (i_close_bank == end_bank));
   assign walk_emit = (end_state_r == END_WALK) & walk_in_range & ~finished_r[end_bank][walk_cand] &
-      ~i_stage_ev_valid;
+      ~i_stage_ev_valid & ~walk_shut;
   assign walk_step = (end_state_r == END_WALK) & walk_in_range &
-      (finished_r[end_bank][walk_cand] | ~i_stage_ev_valid);
+      (finished_r[end_bank][walk_cand] | ~i_stage_ev_valid | walk_shut);
   assign end_emit = (end_state_r == END_WAIT) & ~i_stage_busy[end_bank];
 
   always_ff @(posedge i_clk) begin
@@ -623,6 +631,10 @@ module fth_llr_ingest
   a_walk_after_end :
   assert property (end_state_r != END_IDLE |-> ended_r[end_bank] && !end_sent_r[end_bank])
   else $error("fth_llr_ingest: end processing of an open bank");
+
+  a_walk_open :
+  assert property (walk_emit |-> !shut_r[end_bank])
+  else $error("fth_llr_ingest: end walk event for closed bank %0d", end_bank);
 
   a_one_event_per_cand :
   assert property (walk_emit |-> !finished_r[end_bank][walk_cand])

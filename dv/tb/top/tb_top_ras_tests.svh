@@ -731,6 +731,7 @@ class fth_top_ras_tests;
     longint pushed;
     bit [31:0] held;
     int walked;
+    int reported;
     int after;
     int at;
     int logged;
@@ -827,10 +828,23 @@ class fth_top_ras_tests;
       check(walked == 0, $sformatf("%0s: %0d candidates walked after a close %0d cycles earlier",
                                    what, walked, closer.beat_cycle - closer.close_cycle));
 
-    // Counters and log: candidate 1 is logged, walked ones are counted only
-    check(delta(prior, later, CNT_LLR_ERR) == 1 + walked, $sformatf(
-          "%0s: CNT_LLR_ERR moved by %0d, records show %0d walked candidates and 1 logged",
-          what, delta(prior, later, CNT_LLR_ERR), walked));
+    // Counters and log: candidate 1 is logged, and every walked candidate
+    // reported before the close is counted, whatever its outcome
+    reported = 0;
+    for (int c = 4; c < WALK_CANDS; c++) begin
+      bit seen;
+      seen = 1'b0;
+      foreach (closer.event_cycle[i]) if (closer.event_cand[i] == c && closer.event_bad[i]) seen = 1'b1;
+      if (seen) reported++;
+    end
+    check(walked <= reported, $sformatf(
+          "%0s: %0d candidates ended HYP_LLR_ERROR but only %0d were reported", what, walked,
+          reported));
+    check(closer.bad_after_close(1'b0) == 0, $sformatf(
+          "%0s: %0d walk reports after the close", what, closer.bad_after_close(1'b0)));
+    check(delta(prior, later, CNT_LLR_ERR) == 1 + reported, $sformatf(
+          "%0s: CNT_LLR_ERR moved by %0d, %0d walked candidates reported (%0d ended HYP_LLR_ERROR) and 1 logged",
+          what, delta(prior, later, CNT_LLR_ERR), reported, walked));
     logged = 0;
     foreach (entries[i]) begin
       if (entries[i][3:0] == LOG_LLR && entries[i][31:16] == 16'(job.batch.seq) &&
@@ -845,11 +859,11 @@ class fth_top_ras_tests;
 
     after = closer.bad_after_close(1'b0);
     at = closer.bad_after_close(1'b1);
-    $display("tb_top: ras_close_walk: %0s: %0s; abort %0s, close %0s after the ending beat; %0d walked candidates, bad events %0d in the close cycle and %0d after it; CNT_LLR_ERR +%0d",
+    $display("tb_top: ras_close_walk: %0s: %0s; abort %0s, close %0s after the ending beat; %0d walked candidates reported, %0d of them HYP_LLR_ERROR, bad events %0d in the close cycle and %0d after it; CNT_LLR_ERR +%0d",
              what, job_code(job),
              (closer.abort_cycle < 0) ? "none" : $sformatf("%0d", closer.abort_cycle - closer.beat_cycle),
              (closer.close_cycle < 0) ? "none" : $sformatf("%0d", closer.close_cycle - closer.beat_cycle),
-             walked, at, after, delta(prior, later, CNT_LLR_ERR));
+             reported, walked, at, after, delta(prior, later, CNT_LLR_ERR));
     closer.watch(-1, -1);
   endtask
 

@@ -221,14 +221,6 @@ today's fth_llr. Its last results:
   compiled beforehand four hypotheses dispatched 54 to 108 cycles apart
   still take 958 or 959 cycles each, so the record path is not the whole
   story (Fathom-SCL verification, "Tests").
-- A batch closed by SRCH_ABORT or its deadline while the end walk of its
-  ingest runs still has the walk's LLR error events counted. When the close
-  comes 1 to 16 cycles after the first beat of the next batch, fth_srch
-  correctly gives the cut and missing candidates HYP_ABORTED, but
-  CNT_LLR_ERR counts every walked candidate, where the interface counts only
-  candidates that get HYP_LLR_ERROR or are logged (`make test-top_close`,
-  ras_close_walk, a known failure; Fathom-SCL design review, "Review of the
-  sub-banks").
 - The engine load bound of `tb_llr` (61 cycles, `make test-llr`) is the
   latency budget of the top level, not a bound derived from the read
   arbitration. The worst load found is 48 cycles, in a directed case of
