@@ -85,6 +85,12 @@ module fth_srch_rec
   logic                            log_valid_r;
   fth_log_word_t                   log_word_r;
 
+  logic          [NUM_ENGINES-1:0] held_valid_r;  // result taken, record not started
+  fth_result_t   [NUM_ENGINES-1:0] held_r;
+  logic          [NUM_ENGINES-1:0] src_valid;
+  fth_result_t   [NUM_ENGINES-1:0] src;
+  logic          [NUM_ENGINES-1:0] res_take;
+  logic          [NUM_ENGINES-1:0] src_take;
   logic                            res_any;
   logic          [   ENGINE_W-1:0] res_pick;
   logic                            res_requeue;
@@ -107,17 +113,40 @@ module fth_srch_rec
   logic                            req_take;
   logic                            unused_batch;
 
+  // RESULT REGISTERS
+  // Each engine's result is taken as soon as its register is free, so the
+  // frame is freed while another record is written. A result that the
+  // sequence takes in the same cycle is not stored.
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_held
+    assign o_res_ready[e] = i_rst_n & ~held_valid_r[e];
+    assign res_take[e]    = i_res_valid[e] & o_res_ready[e];
+    assign src_valid[e]   = held_valid_r[e] | i_res_valid[e];
+    assign src[e]         = held_valid_r[e] ? held_r[e] : i_res[e];
+    assign src_take[e]    = (state_r == REC_IDLE) & res_any & (res_pick == ENGINE_W'(e));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) held_valid_r <= '0;
+    else held_valid_r <= (held_valid_r | res_take) & ~src_take;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (res_take[e]) held_r[e] <= i_res[e];
+    end
+  end
+
   // SOURCE CHOICE
-  // Engine results go first, so a finished frame is freed at once. Dropped
-  // hypotheses fill the other record slots, the older batch first.
+  // Engine results go first, round robin. Dropped hypotheses fill the other
+  // record slots, the older batch first.
   always_comb begin
-    res_any  = |i_res_valid;
+    res_any  = |src_valid;
     res_pick = rr_r;
     for (int step = NUM_ENGINES; step >= 1; step--) begin
       logic [ENGINE_W:0] e;
       e = {1'b0, rr_r} + (ENGINE_W + 1)'(step);
       if (32'(e) >= NUM_ENGINES) e = e - (ENGINE_W + 1)'(NUM_ENGINES);
-      if (i_res_valid[e[PICK_W-1:0]]) res_pick = e[ENGINE_W-1:0];
+      if (src_valid[e[PICK_W-1:0]]) res_pick = e[ENGINE_W-1:0];
     end
     drop_any  = |i_drop_valid;
     drop_pick = i_drop_valid[i_older] ? i_older : ~i_older;
@@ -125,7 +154,7 @@ module fth_srch_rec
 
   // A requeued result makes no record. It is taken in one cycle and its
   // hypothesis goes back to its slot a cycle later.
-  assign res_requeue = i_res[res_pick].requeue;
+  assign res_requeue = src[res_pick].requeue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) requeue_r <= 1'b0;
@@ -133,17 +162,13 @@ module fth_srch_rec
   end
 
   always_ff @(posedge i_clk) begin
-    requeue_slot_r <= i_res[res_pick].slot;
-    requeue_hyp_r  <= i_res[res_pick].hyp;
+    requeue_slot_r <= src[res_pick].slot;
+    requeue_hyp_r  <= src[res_pick].hyp;
   end
 
   assign o_requeue_valid = requeue_r;
   assign o_requeue_slot  = requeue_slot_r;
   assign o_requeue_hyp   = requeue_hyp_r;
-
-  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_res_ready
-    assign o_res_ready[e] = i_rst_n & (state_r == REC_IDLE) & res_any & (res_pick == ENGINE_W'(e));
-  end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_drop_take
     assign o_drop_take[s] = (state_r == REC_IDLE) & ~res_any & drop_any & (drop_pick == SLOT_W'(s));
@@ -212,13 +237,13 @@ module fth_srch_rec
   always_ff @(posedge i_clk) begin
     if (state_r == REC_IDLE) begin
       if (res_any) begin
-        slot_r   <= i_res[res_pick].slot;
-        hyp_r    <= i_res[res_pick].hyp;
-        code_r   <= i_res[res_pick].code;
-        rnti_r   <= i_res[res_pick].rnti_idx;
-        metric_r <= i_res[res_pick].metric;
-        bits_r   <= i_res[res_pick].bits;
-        corr_r   <= i_res[res_pick].err_corr;
+        slot_r   <= src[res_pick].slot;
+        hyp_r    <= src[res_pick].hyp;
+        code_r   <= src[res_pick].code;
+        rnti_r   <= src[res_pick].rnti_idx;
+        metric_r <= src[res_pick].metric;
+        bits_r   <= src[res_pick].bits;
+        corr_r   <= src[res_pick].err_corr;
         engine_r <= res_pick;
       end else begin
         slot_r   <= drop_pick;
@@ -324,7 +349,38 @@ module fth_srch_rec
 
   a_result_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      |(i_res_valid & o_res_ready) |-> i_res[res_pick].code <= HYP_PROG_ERROR);
+      |src_take |-> src[res_pick].code <= HYP_PROG_ERROR);
+
+  // A held result is taken before NUM_ENGINES other results, because the
+  // pick is round robin and every engine holds at most one result.
+  logic [NUM_ENGINES-1:0][ENGINE_W:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (!held_valid_r[e]) passed_r[e] <= '0;
+        else if (|src_take && !src_take[e]) passed_r[e] <= passed_r[e] + (ENGINE_W + 1)'(1);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_held_checks
+    a_held_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid_r[e] |-> !o_res_ready[e]);
+
+    a_held_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_valid_r[e] && !src_take[e] |=> held_valid_r[e] && $stable(
+        held_r[e]
+    ));
+
+    a_held_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        passed_r[e] < (ENGINE_W + 1)'(NUM_ENGINES))
+    else $error("fth_srch_rec: result of engine %0d passed by %0d others", e, passed_r[e]);
+  end
 
   a_detection_payload :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == REC_DIL |-> has_payload(

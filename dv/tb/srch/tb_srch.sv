@@ -111,6 +111,8 @@ module tb_srch;
              env.flushes);
     $display("tb_srch: fastest dispatch %0d cycles after the candidate event",
              env.fastest_dispatch);
+    $display("tb_srch: %0d results recorded after other records, at most %0d ahead of one",
+             env.results_waited, env.most_records_ahead);
     $display("tb_srch: %0d passed, %0d failed", tests.passed, tests.failed);
     if (tests.failed != 0) $fatal(1, "tb_srch: %0d tests failed with seed %0d", tests.failed, seed);
     $finish;
@@ -144,8 +146,6 @@ module tb_srch;
   assert property (bus.cmp_valid && !bus.cmp_ready |=> bus.cmp_valid && $stable(bus.cmp));
   log_held :
   assert property (bus.log_valid && !bus.log_ready |=> bus.log_valid && $stable(bus.log_word));
-  res_held :
-  assert property (bus.res_valid != '0 |-> $onehot0(bus.res_ready & bus.res_valid));
   disp_one :
   assert property ($onehot0(bus.disp_valid));
 

@@ -113,6 +113,9 @@ class tb_env;
   int requeues;
   int both_requeued;  // engines whose two frames were requeued together
   int requeue_delay_max = 60;  // a requeue answer comes this early at most
+  int record_requests;
+  int most_records_ahead;  // other records between a result and its own record
+  int results_waited;  // results whose record came after other records
 
   // Host abort raised in the cycle of a dispatch of the given slot, or of
   // any slot for -2, and the cycles in which that happened
@@ -525,6 +528,16 @@ class tb_env;
       check(int'(req.job.hyp) == w.hyp, $sformatf(
             "%0s: record of hyp %0d tagged %0d", b.describe(), w.hyp, req.job.hyp));
       b.hyps[w.hyp].records++;
+      b.hyps[w.hyp].req_cycle = cycle;
+      if (b.hyps[w.hyp].dispatched && b.hyps[w.hyp].returned) begin
+        int ahead;
+        ahead = record_requests - b.hyps[w.hyp].ret_records;
+        if (ahead > most_records_ahead) most_records_ahead = ahead;
+        if (ahead > 0) results_waited++;
+        check(ahead <= MAX_ENGINES, $sformatf(
+              "%0s: record of hyp %0d after %0d other records", b.describe(), w.hyp, ahead));
+      end
+      record_requests++;
       check(b.hyps[w.hyp].records == 1, $sformatf(
             "%0s: second record for hyp %0d", b.describe(), w.hyp));
       w.resp = (w.hyp == b.wr_err_hyp) ? AXI_DECERR : AXI_OKAY;
@@ -883,6 +896,7 @@ class tb_env;
         end else begin
           frame.hyp.returned  = 1'b1;
           frame.hyp.ret_cycle = cycle;
+          frame.hyp.ret_records = record_requests;
           frame.hyp.ret_code  = frame.code;
           frame.hyp.ret_corr  = frame.corr;
         end
@@ -983,14 +997,15 @@ class tb_env;
 
     check_order(b, h);
 
-    // With candidate-level early termination, a detection that reached the
-    // unit ends the dispatch of its siblings.
+    // With candidate-level early termination, a detection ends the dispatch
+    // of its siblings once the unit looks it up, which is before its record
+    // request.
     if (b.cand_et) begin
       foreach (b.hyps[g]) begin
         tb_hyp sibling;
         sibling = b.hyps[g];
         if (sibling.cand == h.cand && sibling.returned && sibling.ret_code == HYP_DETECTED &&
-            sibling.ret_cycle < cycle) begin
+            sibling.records != 0 && sibling.req_cycle < cycle) begin
           error($sformatf(
                 "%0s: %0s dispatched after the detection of hyp %0d", b.describe(), h.describe(), g
                 ));

@@ -128,6 +128,8 @@ package tb_srch_pkg;
     int engine;
     bit returned;
     longint ret_cycle;
+    int ret_records;  // record requests seen when the result was taken
+    longint req_cycle;  // cycle of the record request
     fth_hyp_code_e ret_code;
     bit ret_corr;
     int records;
