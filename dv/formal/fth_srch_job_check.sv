@@ -33,6 +33,7 @@ module fth_srch_job_check
     input logic          [NUM_ENGINES-1:0]                             i_disp_ready,
     input fth_dispatch_t                                               i_disp,
     input logic          [NUM_ENGINES-1:0]                             i_requeue_take,
+    input logic          [NUM_ENGINES-1:0]                             i_res_take,
     input logic          [NUM_ENGINES-1:0]                             i_res_frame,
     input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0]             i_frame_busy,
     input logic          [NUM_ENGINES-1:0][NUM_FRAMES-1:0][ HYP_W-1:0] i_frame_hyp,
@@ -43,6 +44,11 @@ module fth_srch_job_check
     input logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] i_dropped,   // dropped, record not yet taken
     input logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] i_drop_hit,  // abort, LLR error or skip this cycle
     input logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] i_take,      // taken by an engine this cycle
+
+    // Result registers of the record sequence
+    input logic [NUM_ENGINES-1:0]             i_held,
+    input logic [NUM_ENGINES-1:0][SLOT_W-1:0] i_held_slot,
+    input logic [NUM_ENGINES-1:0][ HYP_W-1:0] i_held_hyp,
 
     input logic        i_stat_take,
     input fth_status_t i_stat
@@ -71,6 +77,9 @@ module fth_srch_job_check
   logic [NUM_SLOTS-1:0][TAG_W-1:0] slot_tag_r;
   logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0][TAG_W-1:0] frame_tag_r;
   logic [WR_LEN_W:0] beats_left_r;
+  logic [NUM_ENGINES-1:0][TAG_W-1:0] out_tag_r;  // last result taken from each engine
+  logic [NUM_ENGINES-1:0][SLOT_W-1:0] out_slot_r;
+  logic [NUM_ENGINES-1:0][HYP_W-1:0] out_hyp_r;
 
   // EVENTS
   logic [TAG_W-1:0] job_tag;
@@ -148,6 +157,26 @@ module fth_srch_job_check
     return found;
   endfunction
 
+  // A held result is out of its engine but not yet recorded. It is the last
+  // result taken from that engine, because the register refuses another.
+  function automatic logic held(input logic [TAG_W-1:0] tag, input logic [HYP_W-1:0] hyp);
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (i_held[e] && out_tag_r[e] == tag && out_hyp_r[e] == hyp) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  function automatic logic batch_held(input logic [TAG_W-1:0] tag);
+    logic found;
+    found = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (i_held[e] && out_tag_r[e] == tag) found = 1'b1;
+    end
+    return found;
+  endfunction
+
   function automatic logic hyp_bit(input logic [MAX_HYPS-1:0] mask, input logic [HYP_W-1:0] hyp);
     return (HYPS_W'(hyp) < HYPS_W'(MAX_HYPS)) && mask[hyp[HYP_SEL_W-1:0]];
   endfunction
@@ -213,6 +242,13 @@ module fth_srch_job_check
         else frame_tag_r[e][1] <= disp_tag;
       end
     end
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (i_res_take[e]) begin
+        out_tag_r[e]  <= frame_tag_r[e][i_res_frame[e]];
+        out_slot_r[e] <= i_frame_slot[e][i_res_frame[e]];
+        out_hyp_r[e]  <= i_frame_hyp[e][i_res_frame[e]];
+      end
+    end
   end
 
   // CHECKS
@@ -236,6 +272,7 @@ module fth_srch_job_check
   logic frame_kept;
   logic disp_pending;
   logic stat_slot;  // status of a batch that took a slot
+  logic held_match;
 
   assign tag_free = !i_sjob_take || !open_r[job_tag];
   // Each lookup must name an open batch with that sequence number.
@@ -251,7 +288,7 @@ module fth_srch_job_check
       (open_r[req_tag] && seq_r[req_tag] == i_req.job.seq && accepted_r[req_tag] &&
        !summary_r[req_tag] && HYPS_W'(req_hyp) < hyps_r[req_tag] && !recorded_r[req_tag][req_hyp[HYP_SEL_W-1:0]] &&
        i_req.job.hyp == req_hyp);
-  assign record_idle = !record_take || !in_engine(req_tag, req_hyp);
+  assign record_idle = !record_take || (!in_engine(req_tag, req_hyp) && !held(req_tag, req_hyp));
   assign record_form = !record_take || (i_req.len == WR_LEN_W'(RECORD_BEATS - 1) &&
       i_req.addr[4:0] == '0);
   assign summary_once = !summary_take ||
@@ -267,6 +304,8 @@ module fth_srch_job_check
        HYPS_W'(i_disp.hyp) < hyps_r[disp_tag] && !recorded_r[disp_tag][i_disp.hyp[HYP_SEL_W-1:0]] &&
        !in_engine(
       disp_tag, i_disp.hyp
+  ) && !held(
+      disp_tag, i_disp.hyp
   ));
 
   always_comb begin
@@ -277,6 +316,9 @@ module fth_srch_job_check
             !recorded_r[frame_tag_r[e][f]][i_frame_hyp[e][f][HYP_SEL_W-1:0]]))
           result_ok = 1'b0;
       end
+      if (i_held[e] && !(open_r[out_tag_r[e]] && accepted_r[out_tag_r[e]] &&
+          !recorded_r[out_tag_r[e]][out_hyp_r[e][HYP_SEL_W-1:0]]))
+        result_ok = 1'b0;
     end
   end
 
@@ -293,7 +335,7 @@ module fth_srch_job_check
       hyps_r[stat_tag]
   ) && summary_r[stat_tag] && i_stat.code != JOB_ILLEGAL && i_stat.code != JOB_MEM_ERROR);
   assign stat_written = !i_stat_take || writes_r[stat_tag] == '0;
-  assign stat_idle = !i_stat_take || !batch_in_engine(stat_tag);
+  assign stat_idle = !i_stat_take || (!batch_in_engine(stat_tag) && !batch_held(stat_tag));
   assign stat_slot = i_stat_take && accepted_r[stat_tag];
 
   // A hypothesis leaves its slot's pending set by exactly one path, so a take
@@ -313,6 +355,16 @@ module fth_srch_job_check
         if (i_frame_busy[e][f] && hyp_bit(i_dropped[i_frame_slot[e][f]], i_frame_hyp[e][f]))
           frame_kept = 1'b0;
       end
+      if (i_held[e] && hyp_bit(i_dropped[out_slot_r[e]], out_hyp_r[e])) frame_kept = 1'b0;
+    end
+  end
+
+  always_comb begin
+    held_match = 1'b1;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (i_held[e] && (i_res_take[e] || i_held_slot[e] != out_slot_r[e] ||
+                        i_held_hyp[e] != out_hyp_r[e]))
+        held_match = 1'b0;
     end
   end
 
@@ -372,6 +424,8 @@ module fth_srch_job_check
   assert property (@(posedge i_clk) !i_rst_n || frame_kept);
   a_dispatch_pending :
   assert property (@(posedge i_clk) !i_rst_n || disp_pending);
+  a_held_match :
+  assert property (@(posedge i_clk) !i_rst_n || held_match);
 `endif
 `ifdef FTH_SRCH_COVER
   c_failed_status :
@@ -384,6 +438,8 @@ module fth_srch_job_check
   cover property (@(posedge i_clk) i_rst_n && disp_take);
   c_two_accepted :
   cover property (@(posedge i_clk) i_rst_n && i_accept && (open_r & accepted_r) != '0);
+  c_held :
+  cover property (@(posedge i_clk) i_rst_n && i_held != '0);
 `endif
 `ifdef FTH_SRCH_COVER_BATCH
   c_batch_done :
@@ -473,21 +529,22 @@ module fth_srch_job_check
 
   a_frame_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_ok)
-  else $error("fth_srch_job_check: a frame holds a hypothesis already resolved");
+  else $error("fth_srch_job_check: a frame or a result register holds a resolved hypothesis");
 
   a_record_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_take |-> !in_engine(
-      req_tag, req_hyp
-  ))
-  else $error("fth_srch_job_check: record of hypothesis %0d while an engine holds it", req_hyp);
-
-  a_status_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_take |-> !batch_in_engine(
-      stat_tag
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_take |-> record_idle)
   else
     $error(
-        "fth_srch_job_check: status of batch %0d with a hypothesis in an engine", i_stat.seq_tag
+        "fth_srch_job_check: record of hypothesis %0d while an engine or a result register holds it",
+        req_hyp
+    );
+
+  a_status_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stat_take |-> stat_idle)
+  else
+    $error(
+        "fth_srch_job_check: status of batch %0d with a hypothesis in an engine or a result register",
+        i_stat.seq_tag
     );
 
   a_take_kept :
@@ -496,7 +553,10 @@ module fth_srch_job_check
 
   a_frame_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_frame_busy |-> frame_kept)
-  else $error("fth_srch_job_check: a frame holds a hypothesis that waits for a drop record");
+  else
+    $error(
+        "fth_srch_job_check: a frame or a result register holds a hypothesis that waits for a drop record"
+    );
 
   a_dispatch_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_disp_valid |-> disp_pending)
@@ -506,6 +566,10 @@ module fth_srch_job_check
         i_disp.hyp,
         i_disp.slot
     );
+
+  a_held_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_match)
+  else $error("fth_srch_job_check: a result register holds other than the result last taken");
 `endif
 
 endmodule

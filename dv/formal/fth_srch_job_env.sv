@@ -421,6 +421,13 @@ module fth_srch_job_env
   logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] slot_dropped;
   logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] slot_drop_hit;
   logic [NUM_SLOTS-1:0][MAX_HYPS-1:0] slot_take;
+  logic [NUM_ENGINES-1:0][SLOT_W-1:0] held_slot;
+  logic [NUM_ENGINES-1:0][HYP_W-1:0] held_hyp;
+
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_held
+    assign held_slot[e] = u_srch.u_rec.held_r[e].slot;
+    assign held_hyp[e]  = u_srch.u_rec.held_r[e].hyp;
+  end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_state
     assign slot_pend[s] = u_srch.g_slot[s].u_slot.pend_r;
@@ -455,6 +462,7 @@ module fth_srch_job_env
       .i_disp_ready  (disp_ready),
       .i_disp        (disp),
       .i_requeue_take(res_valid & res_ready & i_res_requeue),
+      .i_res_take    (res_valid & res_ready),
       .i_res_frame   (i_res_frame),
       .i_frame_busy  (frame_busy_r),
       .i_frame_hyp   (frame_hyp_r),
@@ -463,6 +471,9 @@ module fth_srch_job_env
       .i_dropped     (slot_dropped),
       .i_drop_hit    (slot_drop_hit),
       .i_take        (slot_take),
+      .i_held        (u_srch.u_rec.held_valid_r),
+      .i_held_slot   (held_slot),
+      .i_held_hyp    (held_hyp),
       .i_stat_take   (sstat_valid & i_sstat_ready),
       .i_stat        (sstat)
   );

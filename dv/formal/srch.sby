@@ -8,10 +8,10 @@ batch_cover: reach
 [options]
 bounded: mode bmc
 intake: depth 12
-groups: depth 14
+groups: depth 16
 batch: depth 26
 cover: mode cover
-cover: depth 14
+cover: depth 16
 batch_cover: mode cover
 batch_cover: depth 32
 

@@ -110,6 +110,7 @@ module tb_srch_job;
   int deadlines;
   int records;
   int requeues;
+  int held;  // results stored in a result register
   int flushes;
   int flushed_frames;
   int llr_errors;
@@ -128,6 +129,7 @@ module tb_srch_job;
       if (u_env.u_check.record_take) records <= records + 1;
       for (int e = 0; e < NUM_ENGINES; e++) begin
         if (res_valid[e] && u_env.res_ready[e] && res_requeue[e]) requeues <= requeues + 1;
+        if (res_valid[e] && u_env.res_ready[e] && !u_env.u_srch.u_rec.src_take[e]) held <= held + 1;
         if (u_env.disp_valid[e] && disp_ready[e]) dispatches <= dispatches + 1;
       end
       if (u_env.flush_valid) flushes <= flushes + 1;
@@ -584,16 +586,17 @@ module tb_srch_job;
     $display(
         "tb_srch_job: %0d statuses, %0d of batches that took a slot, %0d aborted, %0d deadline",
         statuses, slot_statuses, aborted, deadlines);
-    $display("tb_srch_job: %0d dispatches, %0d records, %0d requeues, %0d flushes, %0d LLR errors",
-             dispatches, records, requeues, flushes, llr_errors);
+    $display(
+        "tb_srch_job: %0d dispatches, %0d records, %0d requeues, %0d results held, %0d flushes, %0d LLR errors",
+        dispatches, records, requeues, held, flushes, llr_errors);
     $display("tb_srch_job: %0d resets, drained in %0d cycles", resets, drained);
     if (u_env.u_check.open_r != '0) begin
       $display("FAIL: batches %b still owe a status after the drain", u_env.u_check.open_r);
       $fatal(1);
     end
-    if (slot_statuses == 0 || aborted == 0 || deadlines == 0 || requeues == 0 || flushes == 0 ||
-        llr_errors == 0 || records == 0) begin
-      $display("FAIL: aborts, deadlines, requeues, flushes or LLR errors not reached");
+    if (slot_statuses == 0 || aborted == 0 || deadlines == 0 || requeues == 0 || held == 0 ||
+        flushes == 0 || llr_errors == 0 || records == 0) begin
+      $display("FAIL: aborts, deadlines, requeues, held results, flushes or LLR errors not reached");
       $fatal(1);
     end
     $display("PASS");
