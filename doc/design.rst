@@ -2153,15 +2153,52 @@ reaches the engine port four cycles later when a frame is free.
 
 A dispatch is withdrawn when its hypothesis stops pending or its slot stops.
 A slot stops for an abort and for the two cycles in which a detection's skip
-travels to its masks, so no sibling leaves after the detection has arrived.
+travels to its masks, so no sibling leaves after the detection has been
+looked up.
 
 Records
 ~~~~~~~
 
 Records are written one at a time, engine results first and then dropped
 hypotheses, the older slot first. A record without a payload is requested
-two cycles after its result is taken. For HYP_DETECTED and HYP_THRESHOLD the
-deinterleaver takes 23 cycles more.
+two cycles after the record sequence takes its result. For HYP_DETECTED and
+HYP_THRESHOLD the deinterleaver takes 23 cycles more.
+
+Each engine has a result register, so its result is taken as soon as that
+register is empty and its frame is freed while other records are written.
+The sequence picks round robin among the engines whose register holds a
+result or whose port offers one. A result that the sequence takes in the
+cycle it arrives is not stored, so an uncontended result is handled in the
+same cycle as without the registers.
+
+===============  ===========================================================
+register         meaning
+===============  ===========================================================
+held_valid_r[e]  the result of engine ``e`` is taken and not yet picked
+held_r[e]        that result, ``fth_result_t``
+===============  ===========================================================
+
+``o_res_ready[e]`` is ``~held_valid_r[e]`` gated by reset, so it no longer
+depends on the record state. A held result is cleared when the sequence
+picks it, and requeue results pass through the same registers. Because each
+engine holds at most one result and the pick is round robin, a held result
+is picked before four results of other engines. Assertions state these rules
+(``a_held_ready``, ``a_held_kept``, ``a_held_wait``), and ``a_result_slot``
+now checks the code of the picked source.
+
+The skip of a detection is still made when the sequence looks the detection
+up, one cycle after the pick, so siblings can be dispatched while the
+detection waits in its register. At most four other records are requested
+between the cycle a result is taken and its own record request, the one
+being written at the time included. At the 28 cycles that a record with a
+payload took at the top level, that puts the look-up at most about 113
+cycles after the take. This figure is worked out from the record time and
+was not measured.
+
+Before the registers, a result was taken only while the sequence was idle.
+Four engines that finished together in ``perf_load_contention`` were then
+answered 876, 904, 933 and 961 cycles after dispatch, and their frames stayed
+busy in the meantime.
 
 The deinterleaver uses the fact that the pattern for K is the K = 164
 pattern with the entries below ``164 - K`` dropped. It scans DCI_ILV_MAX
@@ -2192,7 +2229,7 @@ Aborts and errors
 A host abort, the deadline or a failed record or summary write ends a slot
 only while it has unresolved hypotheses. Its pending hypotheses become
 HYP_ABORTED, a flush for the slot goes to every engine, and fth_llr is told
-to close the bank. Results that arrive before the flush stand. The status
+to close the bank. Results taken before the flush stand, held ones included. The status
 code is JOB_AXI_ERROR after any failed write, then the abort's cause
 (JOB_ABORTED or JOB_DEADLINE), then JOB_HYP_ERRORS when some outcome is
 HYP_ABORTED or above, and JOB_OK otherwise.
@@ -2329,7 +2366,9 @@ dup_crc    copies that differ only in p_20 to p_23, reaching the unit in a
 
 Every dispatch is checked for its fields, its program slot and use, its
 candidate's event, idle-engine preference, enables, order within and across
-batches, and no dispatch after an abort or a sibling's detection. Every
+batches, and no dispatch after an abort or after the record request of a
+sibling's detection. At most four other records may be requested between the
+cycle a result is taken and its own record request. Every
 hypothesis gets exactly one record, the summary follows every record request,
 the status follows every write response, and every program use is settled
 by the end of each test.
@@ -2356,10 +2395,14 @@ requeue_stop  one engine with slow decodes, a host abort or deadline while
               requeued hypotheses wait, each of them HYP_ABORTED
 ============  ================================================================
 
-Seed 1 gives 5,091 dispatches, 204 requeue results on 161 hypotheses, 21 of
-them with both frames of the engine requeued, 210 requeue compiles answered
-and 19 refused, and 13 requeued hypotheses resolved by a stop. Seeds 1 to 6
-pass all 16 tests.
+With the result registers, seed 1 gives 5,376 dispatches, 263 requeue
+results on 192 hypotheses, 27 of them with both frames of the engine
+requeued, and 10 requeued hypotheses resolved by a stop. In 3,221 records
+the result had waited behind other records, at most four of them. Seeds 1 to
+6 pass all 16 tests. Before the registers, seed 1 gave 5,091 dispatches, 204
+requeue results on 161 hypotheses, 21 with both frames requeued, 210 requeue
+compiles answered and 19 refused, and 13 requeued hypotheses resolved by a
+stop.
 
 Before these tests were added, seed 1 gave 4,132 dispatches, 1,395 of them to
 a second frame, 11 flushes, 25 skipped hypotheses and every outcome and job

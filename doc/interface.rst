@@ -477,15 +477,21 @@ record is written when it resolves, the summary when every hypothesis has
 resolved, and then the status. Two batches can be open at once.
 
 With CAND_ET set, once a hypothesis of a candidate is detected, its
-hypotheses that have not been dispatched by the cycle the detection reaches
-the search unit resolve as HYP_SKIPPED.
+hypotheses that have not been dispatched by the cycle in which the search
+unit looks the detection up resolve as HYP_SKIPPED. The search unit takes
+an engine result when the engine offers it and looks it up when it starts
+the record, which is before the record's write request. At most four
+records of other hypotheses are requested between the cycle a result is
+taken and its own record request. Siblings dispatched before the look-up
+are decoded and keep their own outcome.
 
 SRCH_ABORT applies to open batches only, those accepted whose status has not
 been written. Descriptors already read ahead run
 as new batches. At the deadline, or on SRCH_ABORT, hypotheses that have not been dispatched
 resolve as HYP_ABORTED, running frames are flushed within 64 cycles, the
 records and summary are written, and the status carries JOB_DEADLINE or
-JOB_ABORTED. A result that reaches the search unit before its flush stands.
+JOB_ABORTED. A result that the search unit takes before its flush stands,
+even if its record is written after the flush.
 
 LLR ingest
 ~~~~~~~~~~

@@ -2511,18 +2511,30 @@ a_status_written    complete  the status follows the response of every record
                               and summary write of its batch
 a_dispatch_open     engine    a dispatch is for an open, bound batch whose
                               summary is not written, to a hypothesis without a
-                              record and in no frame
-a_frame_open        engine    no busy frame holds a hypothesis that has a record
+                              record, in no frame and in no result register
+a_frame_open        engine    no busy frame or result register holds a
+                              hypothesis that has a record
 a_record_idle       engine    no record is written for a hypothesis in a frame
-a_status_idle       engine    no status posts while a frame holds a hypothesis
-                              of its batch
+                              or a result register
+a_status_idle       engine    no status posts while a frame or a result
+                              register holds a hypothesis of its batch
 a_take_kept         engine    no hypothesis meets an abort, LLR error or skip
                               drop in the cycle an engine takes it
-a_frame_kept        engine    no busy frame holds a hypothesis that its slot
-                              has dropped
+a_frame_kept        engine    no busy frame or result register holds a
+                              hypothesis that its slot has dropped
 a_dispatch_pending  engine    a dispatch is offered only for a hypothesis that
                               its slot holds pending and not dropped
+a_held_match        engine    a result register of fth_srch_rec holds the last
+                              result taken from its engine, and no result is
+                              taken while it is full
 ==================  ========  ==================================================
+
+A result held in a register of ``fth_srch_rec`` has left its engine and has
+no record yet. The checker keeps the batch and hypothesis of the last result
+taken from each engine and reads only the register's valid bit from the
+design, so the engine properties follow a held result as they follow a busy
+frame. ``a_held_match`` compares the register's slot and hypothesis with the
+checker's copy.
 
 Together, a_status_open, a_status_failed and a_status_complete give at most
 one status per batch, with no record for a failed batch and a record for
@@ -2553,8 +2565,9 @@ asserts its rule itself, the assertion is named.
   (``a_cand_bank`` in ``fth_srch`` checks the bank).
 - A compile is answered only after it was taken (``a_cmp_answer``).
 - A result is held until taken, names a busy frame and has a code of 9 or
-  less (``a_result_slot`` in ``fth_srch_rec``), and an engine is ready only
-  with a free frame.
+  less (``a_result_slot`` in ``fth_srch_rec`` checks the code of the result
+  that the record sequence picks), and an engine is ready only with a free
+  frame.
 
 Left out of the harnesses:
 
@@ -2588,11 +2601,12 @@ limit of 900 seconds.
 task         harness  groups                    depth  reaches (step)            time
 ===========  =======  ========================  =====  ========================  ========
 intake       free     intake                    12                               83-130 s
-groups       free     record, complete, engine  14                               68-87 s
+groups       free     record, complete, engine  16                               68-87 s
 batch        batch    record, complete, engine  26                               93-192 s
-cover        free     cover points              14     failed status 4, slot     36-42 s
+cover        free     cover points              16     failed status 4, slot     36-42 s
                                                        taken 5, second slot 8,
-                                                       record 10, dispatch 12
+                                                       record 10, dispatch 12,
+                                                       held result 14
 batch_cover  batch    the four batch statuses   32     JOB_DEADLINE 20,          342 s
                                                        JOB_ABORTED 20,
                                                        complete batch 25,
@@ -2601,7 +2615,11 @@ batch_cover  batch    the four batch statuses   32     JOB_DEADLINE 20,         
 
 A bounded depth of N covers steps 0 to N-1 from reset. The batch row's
 steps are those of the batch cover, which runs the same harness under more
-rules.
+rules. The groups and cover tasks went from depth 14 to 16 with the result
+registers of ``fth_srch_rec``, because the first held result appears at step
+14. The batch harness has one engine and one hypothesis and never holds a
+result. In one run of ``make formal-srch`` at depth 16, beside other jobs,
+the groups task took 50 seconds and the cover task 28.
 
 The times of the CI tasks are the range over the five runs of
 ``make formal-srch`` made by ``make formal-srch-faults`` in which every task
@@ -2670,15 +2688,17 @@ that most batches break a legality rule or exceed two hypotheses, deadlines
 come on a quarter of the batches, and host aborts, requeues (5 or 25 % of
 results), LLR and memory errors, write errors and compile errors come at
 rates redrawn every 5,000 cycles, with resets at random. The testbench fails
-if no accepted batch, abort, deadline, requeue, flush or LLR error is seen,
+if no accepted batch, abort, deadline, requeue, held result, flush or LLR
+error is seen,
 or if a batch still owes its status after the drain.
 
 At seed 1 the race cases give one take beside SRCH_ABORT, one beside an LLR
 error drop and one beside a detection, one dispatch waiting at a skip, 11
-withdrawn dispatches and 4 skipped siblings. The random part gives 17,832 statuses, 3,150 of them of batches
-that took a slot, with 227 JOB_ABORTED and 385 JOB_DEADLINE. There are 4,083
-dispatches, 4,244 records, 448 requeue results, 664 flushes and 441 LLR or
-memory error events, across 2 resets, and no batch is left open for the
+withdrawn dispatches and 4 skipped siblings. The random part gives 16,931
+statuses, 3,026 of them of batches that took a slot, with 270 JOB_ABORTED
+and 396 JOB_DEADLINE. There are 3,871 dispatches, 4,085 records, 455 requeue
+results, 859 results stored in a result register, 739 flushes and 460 LLR
+or memory error events, across 5 resets, and no batch is left open for the
 drain. Every property holds, and seed 2 with the stalled error log passes
 as well (``make formal-srch``).
 
