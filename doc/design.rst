@@ -2198,7 +2198,15 @@ was not measured.
 Before the registers, a result was taken only while the sequence was idle.
 Four engines that finished together in ``perf_load_contention`` were then
 answered 876, 904, 933 and 961 cycles after dispatch, and their frames stayed
-busy in the meantime.
+busy in the meantime. With the registers, ``make test-top_load`` gives 876
+cycles for each of the four when every LLR has landed. While the bank is
+still being filled the test still fails. With the program compiled during
+the batch the four take 1,034, 955, 932 and 960 cycles, and with it compiled
+beforehand 958, 959, 958 and 959 cycles. In the second case every hypothesis
+is dispatched 9 cycles after its TLAST and takes its first instruction 70 to
+71 cycles after dispatch, and the four end within one cycle of each other,
+so the excess there comes before the result port and is not explained by
+the records.
 
 The deinterleaver uses the fact that the pattern for K is the K = 164
 pattern with the entries below ``164 - K`` dropped. It scans DCI_ILV_MAX

@@ -208,10 +208,13 @@ error in either half behave as the notes state. The faults below were shown.
        word address, with the same 16 macros, and each load port reads
        ahead from a window of eight words, taking whichever of its next
        words sits in a free sub-bank (``design.rst``, fth_llr, Loads). The
-       latency is not: with the loads as fast as a lone one, four engines
-       started together still give 876 to 961 cycles, about 28 cycles apart
-       in dispatch order, from a shared resource after the load that has
-       not been traced.
+       latency is not fully: with the loads as fast as a lone one, four
+       engines started together gave 876 to 961 cycles, about 28 cycles
+       apart in dispatch order, because fth_srch_rec took one result at a
+       time. It now has a result register per engine, and the four landed
+       results take 876 cycles each. While the bank fills, 932 to 1,034
+       cycles remain, from a cause before the result port that has not been
+       traced.
      - ``tb_llr`` four-loads phase, idle and while the bank fills: pass.
        ``tb_top`` test ``perf_load_contention`` (``make test-top_load``):
        fails, a known issue.

@@ -215,10 +215,12 @@ hand-made descriptors, beats and decode results.
        ``perf_latency``, results are checked against the model, and each
        must be at most 900 cycles.
      - latency target, design review C1
-     - fails on seed 1, 876 to 961 cycles landed, up to 1,052 streaming and
-       up to 959 with the program compiled (``make test-top_load``, a
-       known issue). On the RTL before the sub-banks it gave 972 to 1,057,
-       1,039 to 1,145 and 961 to 973.
+     - fails on seed 1, 876 cycles for all four landed, 932 to 1,034
+       streaming and 958 to 959 with the program compiled
+       (``make test-top_load``, a known issue). Before the result registers
+       of fth_srch_rec it gave 876 to 961, up to 1,052 and up to 959, and on
+       the RTL before the sub-banks 972 to 1,057, 1,039 to 1,145 and 961 to
+       973.
    * - ``perf_supply``
      - Instruction-supply stall cycles of the engine-bound run, counted from
        the program queues of the frames through probes.
@@ -254,11 +256,15 @@ longer explain the excess. In the landed run the results still come 876,
 order, with no instruction-supply stall. While the bank fills, with the
 program compiled during the batch, the four take 961 to 1,052 cycles, and
 with the program compiled beforehand, each dispatched about 9 cycles after
-its candidate ends, they take up to 959. We have not traced the excess.
-Something that the four engines share after the load holds them in turn, and
-the result path of fth_srch is the first suspect. The case runs as its own
-group, ``make test-top_load``, which ``make test`` reports as a known
-failure.
+its candidate ends, they take up to 959. The landed excess came from the result path of
+fth_srch, which took one result at a time and only between records. With a
+result register per engine in fth_srch_rec the four landed results all come
+876 cycles after dispatch. While the bank fills the case still fails, with
+932 to 1,034 cycles when the program is compiled during the batch and 958 to
+959 when it is compiled beforehand. In the second run the four end within
+one cycle of each other, so the result path does not explain that excess,
+and we have not traced it. The case runs as its own group,
+``make test-top_load``, which ``make test`` reports as a known failure.
 
 In ``ingest_levels`` on the RTL before the sub-banks every gap came before
 the third beat of the candidate after a fall in level, up to 25 cycles after

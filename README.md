@@ -132,7 +132,7 @@ clause.
 | LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
 | LLR ingest at the top level, levels falling and rising within a batch, engines loading | 1 beat per cycle after the first beat of a batch | 1.000 beats per cycle in all 8 batches | `make test-top_main` (ingest_levels) |
 | engine load, request to last beat, four loads of four candidates of one bank | 61 cycles, the budget that keeps dispatch to result within 900 (900 - 879 + 40) | 48 cycles at most over seeds 1 to 8 | `make test-llr` |
-| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 to 961 cycles landed, up to 1,052 while the bank fills: missed | `make test-top_load` (perf_load_contention) |
+| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 cycles landed, up to 1,034 while the bank fills: missed | `make test-top_load` (perf_load_contention) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
 | doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
@@ -208,15 +208,14 @@ today's fth_llr. Its last results:
   the period to its own part (`doc/design.rst`, "Layout").
 - PE regrouping while fewer than eight paths live is not built.
 - Four idle engines that take hypotheses of four AL 8 and AL 16
-  candidates of one bank at once miss the 900 cycles from dispatch to
-  result: 876, 904, 933 and 961 cycles with every LLR landed, and up to
-  1,052 while the bank is still being filled (`make test-top_load`,
-  perf_load_contention, a known failure). The loads are no longer the
-  cause, because every frame takes its first instruction 70 to 75 cycles
-  after dispatch, as a lone load does. The results come about 28 cycles
-  apart in dispatch order, so a resource that the engines share after the
-  load holds them in turn. It has not been traced (`doc/design_review.rst`,
-  C1).
+  candidates of one bank while the bank is still being filled miss the 900
+  cycles from dispatch to result: 932 to 1,034 cycles with the program
+  compiled during the batch and 958 to 959 with it compiled beforehand
+  (`make test-top_load`, perf_load_contention, a known failure). With every
+  LLR landed all four take 876 cycles, since fth_srch_rec has a result
+  register per engine. In the run with the program compiled beforehand the
+  four end within one cycle of each other, so the excess comes before the
+  result port. It has not been traced (`doc/design_review.rst`, C1).
 - The engine load bound of `tb_llr` (61 cycles, `make test-llr`) is the
   latency budget of the top level, not a bound derived from the read
   arbitration. The worst load found is 48 cycles, in a directed case of
