@@ -2237,10 +2237,10 @@ Aborts and errors
 A host abort, the deadline or a failed record or summary write ends a slot
 only while it has unresolved hypotheses. Its pending hypotheses become
 HYP_ABORTED, a flush for the slot goes to every engine, and fth_llr is told
-to close the bank. Results taken before the flush stand, held ones included. The status
-code is JOB_AXI_ERROR after any failed write, then the abort's cause
-(JOB_ABORTED or JOB_DEADLINE), then JOB_HYP_ERRORS when some outcome is
-HYP_ABORTED or above, and JOB_OK otherwise.
+to close the bank. Results taken before the flush stand, held ones
+included. The status code is JOB_AXI_ERROR after any failed write, then the
+abort's cause (JOB_ABORTED or JOB_DEADLINE), then JOB_HYP_ERRORS when some
+outcome is HYP_ABORTED or above, and JOB_OK otherwise.
 
 Requeued results
 ~~~~~~~~~~~~~~~~

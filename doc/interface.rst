@@ -478,9 +478,9 @@ resolved, and then the status. Two batches can be open at once.
 
 With CAND_ET set, once a hypothesis of a candidate is detected, its
 hypotheses that have not been dispatched by the cycle in which the search
-unit looks the detection up resolve as HYP_SKIPPED. The search unit takes
-an engine result when the engine offers it and looks it up when it starts
-the record, which is before the record's write request. At most four
+unit looks the detection up resolve as HYP_SKIPPED. The search unit holds
+one taken result per engine and looks a result up when it starts its
+record, which is before the record's write request. At most four
 records of other hypotheses are requested between the cycle a result is
 taken and its own record request. Siblings dispatched before the look-up
 are decoded and keep their own outcome.
