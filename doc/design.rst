@@ -2208,6 +2208,12 @@ is dispatched 9 cycles after its TLAST and takes its first instruction 70 to
 so the excess there comes before the result port and is not explained by
 the records.
 
+The other performance tests pass with the registers (``make test-top_perf``,
+seed 1, plain build). perf_engine_bound takes 9,280 cycles from the last LLR
+to the last record, with a loaded dispatch to result of up to 1,267 cycles,
+perf_mixed 7,471 cycles, perf_latency 876 cycles at AL 8 and at AL 16, and
+perf_supply counts 2,540 stall cycles in 62,136 frame cycles (4.09 %).
+
 The deinterleaver uses the fact that the pattern for K is the K = 164
 pattern with the entries below ``164 - K`` dropped. It scans DCI_ILV_MAX
 eight entries a cycle (21 cycles), keeps the entries at or above
