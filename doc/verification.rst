@@ -2746,15 +2746,30 @@ F9   fth_srch         a failed-batch status leaves its queue  a_status_failed an
                                                               step 8 (groups)
 F10  fth_srch_slot    the summary is asked for before the     a_summary_once, step 13          a_summary_once
                       record responses                        (groups, batch)
-F11  fth_srch_slot    dispatch resumes in the cycle a         none                             a_take_kept
+F11  fth_srch_slot    dispatch resumes in the cycle a         a_take_kept, step 15 (groups)    a_take_kept
                       detection's skip reaches the pending
                       mask
-F12  fth_srch_slot    F11 and F1 together                     none                             a_take_kept
+F12  fth_srch_slot    F11 and F1 together                     a_take_kept, step 15 (groups)    a_take_kept
 F13  fth_srch_disp    a dispatch is offered while its slot    a_take_kept, step 12             a_take_kept
                       is stopped                              (groups, batch)
 F14  fth_srch_disp    F13 and F7 together                     a_dispatch_pending, step 12      a_take_kept
                                                               (groups, batch)
+F15  fth_srch_rec     a result is taken while its register    a_held_match, step 14 (groups)   a_held_ready
+                      still holds one
+F16  fth_srch_rec     a held result is lost a cycle after it  none                             a_held_kept
+                      is stored
 ===  ===============  ======================================  ===============================  ==================
+
+With the result registers of fth_srch_rec, the groups task went to depth 16,
+and we ran ``make formal-srch-faults`` again for F1, F3, F6, F7, F11, F12
+and the new F15 and F16, with ``FORMAL_LIMIT=900`` for all but F1 and F6,
+three faults at a time on a machine loaded to about 15. F11 and F12 now fail
+a_take_kept at step 15 of the groups task, where depth 14 missed them, and
+the other rows are unchanged. In the F1 run the batch task reached its
+300-second limit at step 24 without a failure, and its other tasks passed.
+F16 loses a held result, which no bounded property sees, and ``a_held_kept``
+of fth_srch_rec fires first in simulation. We did not run it without that
+assertion.
 
 The edits of F1 to F10 were written anew from their descriptions for this
 run, so each may differ in detail from the fault of the first run. Against
@@ -2769,7 +2784,7 @@ the first error (``+verilator+error+limit``), seed 1 also fails
 a_dispatch_pending, a_frame_kept, a_record_once and a_summary_once. The
 bounded tasks miss it, because a skip needs two sibling hypotheses and a
 detection, which the free harness reaches only after 14 steps and the batch
-harness never.
+harness never. At depth 16 the groups task still misses it.
 
 F1 survives every check. It removes the mask that keeps a hypothesis taken
 by an engine out of the drops of the same cycle, and a_take_kept, which
