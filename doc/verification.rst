@@ -2761,9 +2761,9 @@ F16  fth_srch_rec     a held result is lost a cycle after it  none              
 ===  ===============  ======================================  ===============================  ==================
 
 With the result registers of fth_srch_rec, the groups task went to depth 16,
-and we ran ``make formal-srch-faults`` again for F1, F3, F6, F7, F11, F12
-and the new F15 and F16, with ``FORMAL_LIMIT=900`` for all but F1 and F6,
-three faults at a time on a machine loaded to about 15. F11 and F12 now fail
+and we ran ``make formal-srch-faults`` again for every fault, with
+``FORMAL_LIMIT=900`` for all but F1 and F6, two or three faults at a time on
+a machine loaded to between 5 and 19. F11 and F12 now fail
 a_take_kept at step 15 of the groups task, where depth 14 missed them, and
 the other rows are unchanged. In the F1 run the batch task reached its
 300-second limit at step 24 without a failure, and its other tasks passed.
