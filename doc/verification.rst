@@ -217,10 +217,12 @@ hand-made descriptors, beats and decode results.
        dispatch to the address handshake of the hypothesis's record write,
        with no limit of its own.
      - latency target, design review C1
-     - fails on seed 1, 876 to 961 cycles landed, up to 1,052 streaming and
-       up to 959 with the program compiled (``make test-top_load``, a
-       known issue). On the RTL before the sub-banks it gave 972 to 1,057,
-       1,039 to 1,145 and 961 to 973.
+     - fails on seed 1, 876 cycles for all four landed, 932 to 1,034
+       streaming and 958 to 959 with the program compiled
+       (``make test-top_load``, a known issue). Before the result registers
+       of fth_srch_rec it gave 876 to 961, up to 1,052 and up to 959, and on
+       the RTL before the sub-banks 972 to 1,057, 1,039 to 1,145 and 961 to
+       973.
    * - ``perf_supply``
      - Instruction-supply stall cycles of the engine-bound run, counted from
        the program queues of the frames through probes.
@@ -258,11 +260,15 @@ longer explain the excess. In the landed run the results still come 876,
 order, with no instruction-supply stall. While the bank fills, with the
 program compiled during the batch, the four take 961 to 1,052 cycles, and
 with the program compiled beforehand, each dispatched about 9 cycles after
-its candidate ends, they take up to 959. We have not traced the excess.
-Something that the four engines share after the load holds them in turn, and
-the result path of fth_srch is the first suspect. The case runs as its own
-group, ``make test-top_load``, which ``make test`` reports as a known
-failure.
+its candidate ends, they take up to 959. The landed excess came from the result path of
+fth_srch, which took one result at a time and only between records. With a
+result register per engine in fth_srch_rec the four landed results all come
+876 cycles after dispatch. While the bank fills the case still fails, with
+932 to 1,034 cycles when the program is compiled during the batch and 958 to
+959 when it is compiled beforehand. In the second run the four end within
+one cycle of each other, so the result path does not explain that excess,
+and we have not traced it. The case runs as its own group,
+``make test-top_load``, which ``make test`` reports as a known failure.
 
 We ran the case again with the record write time added (``make
 test-top_load``, seed 1, plain ``tb_top`` build). The landed run gave 876,
@@ -2628,18 +2634,30 @@ a_status_written    complete  the status follows the response of every record
                               and summary write of its batch
 a_dispatch_open     engine    a dispatch is for an open, bound batch whose
                               summary is not written, to a hypothesis without a
-                              record and in no frame
-a_frame_open        engine    no busy frame holds a hypothesis that has a record
+                              record, in no frame and in no result register
+a_frame_open        engine    no busy frame or result register holds a
+                              hypothesis that has a record
 a_record_idle       engine    no record is written for a hypothesis in a frame
-a_status_idle       engine    no status posts while a frame holds a hypothesis
-                              of its batch
+                              or a result register
+a_status_idle       engine    no status posts while a frame or a result
+                              register holds a hypothesis of its batch
 a_take_kept         engine    no hypothesis meets an abort, LLR error or skip
                               drop in the cycle an engine takes it
-a_frame_kept        engine    no busy frame holds a hypothesis that its slot
-                              has dropped
+a_frame_kept        engine    no busy frame or result register holds a
+                              hypothesis that its slot has dropped
 a_dispatch_pending  engine    a dispatch is offered only for a hypothesis that
                               its slot holds pending and not dropped
+a_held_match        engine    a result register of fth_srch_rec holds the last
+                              result taken from its engine, and no result is
+                              taken while it is full
 ==================  ========  ==================================================
+
+A result held in a register of ``fth_srch_rec`` has left its engine and has
+no record yet. The checker keeps the batch and hypothesis of the last result
+taken from each engine and reads only the register's valid bit from the
+design, so the engine properties follow a held result as they follow a busy
+frame. ``a_held_match`` compares the register's slot and hypothesis with the
+checker's copy.
 
 Together, a_status_open, a_status_failed and a_status_complete give at most
 one status per batch, with no record for a failed batch and a record for
@@ -2670,8 +2688,9 @@ asserts its rule itself, the assertion is named.
   (``a_cand_bank`` in ``fth_srch`` checks the bank).
 - A compile is answered only after it was taken (``a_cmp_answer``).
 - A result is held until taken, names a busy frame and has a code of 9 or
-  less (``a_result_slot`` in ``fth_srch_rec``), and an engine is ready only
-  with a free frame.
+  less (``a_result_slot`` in ``fth_srch_rec`` checks the code of the result
+  that the record sequence picks), and an engine is ready only with a free
+  frame.
 
 Left out of the harnesses:
 
@@ -2783,11 +2802,12 @@ with yices, and the take task runs smtbmc with bitwuzla. The CI run
 task         harness  groups                    depth  reaches (step)            time
 ===========  =======  ========================  =====  ========================  ========
 intake       free     intake                    12                               83-130 s
-groups       free     record, complete, engine  14                               68-87 s
+groups       free     record, complete, engine  16                               68-87 s
 batch        batch    record, complete, engine  26                               93-192 s
-cover        free     cover points              14     failed status 4, slot     36-42 s
+cover        free     cover points              16     failed status 4, slot     36-42 s
                                                        taken 5, second slot 8,
-                                                       record 10, dispatch 12
+                                                       record 10, dispatch 12,
+                                                       held result 14
 batch_cover  batch    the four batch statuses   32     JOB_DEADLINE 20,          342 s
                                                        JOB_ABORTED 20,
                                                        complete batch 25,
@@ -2800,7 +2820,11 @@ take_cover   take     cover points              14     take 12, requeue 13      
 A bounded depth of N covers steps 0 to N-1 from reset. The batch row's
 steps are those of the batch cover, which runs the same harness under more
 rules. The take row's depth is that of the induction, and its proof holds
-for every step.
+for every step. The groups and cover tasks went from depth 14 to 16 with the result
+registers of ``fth_srch_rec``, because the first held result appears at step
+14. The batch harness has one engine and one hypothesis and never holds a
+result. In one run of ``make formal-srch`` at depth 16, beside other jobs,
+the groups task took 50 seconds and the cover task 28.
 
 The times of the CI tasks are the range over the five runs of
 ``make formal-srch`` made by ``make formal-srch-faults`` in which every task
@@ -2871,15 +2895,17 @@ that most batches break a legality rule or exceed two hypotheses, deadlines
 come on a quarter of the batches, and host aborts, requeues (5 or 25 % of
 results), LLR and memory errors, write errors and compile errors come at
 rates redrawn every 5,000 cycles, with resets at random. The testbench fails
-if no accepted batch, abort, deadline, requeue, flush or LLR error is seen,
+if no accepted batch, abort, deadline, requeue, held result, flush or LLR
+error is seen,
 or if a batch still owes its status after the drain.
 
 At seed 1 the race cases give one take beside SRCH_ABORT, one beside an LLR
 error drop and one beside a detection, one dispatch waiting at a skip, 11
-withdrawn dispatches and 4 skipped siblings. The random part gives 17,832 statuses, 3,150 of them of batches
-that took a slot, with 227 JOB_ABORTED and 385 JOB_DEADLINE. There are 4,083
-dispatches, 4,244 records, 448 requeue results, 664 flushes and 441 LLR or
-memory error events, across 2 resets, and no batch is left open for the
+withdrawn dispatches and 4 skipped siblings. The random part gives 16,931
+statuses, 3,026 of them of batches that took a slot, with 270 JOB_ABORTED
+and 396 JOB_DEADLINE. There are 3,871 dispatches, 4,085 records, 455 requeue
+results, 859 results stored in a result register, 739 flushes and 460 LLR
+or memory error events, across 5 resets, and no batch is left open for the
 drain. Every property holds, and seed 2 with the stalled error log passes
 as well (``make formal-srch``).
 
@@ -2924,15 +2950,30 @@ F9   fth_srch         a failed-batch status leaves its queue  a_status_failed an
                                                               step 8 (groups)
 F10  fth_srch_slot    the summary is asked for before the     a_summary_once, step 13          a_summary_once
                       record responses                        (groups, batch)
-F11  fth_srch_slot    dispatch resumes in the cycle a         none                             a_take_kept
+F11  fth_srch_slot    dispatch resumes in the cycle a         a_take_kept, step 15 (groups)    a_take_kept
                       detection's skip reaches the pending
                       mask
-F12  fth_srch_slot    F11 and F1 together                     none                             a_take_kept
+F12  fth_srch_slot    F11 and F1 together                     a_take_kept, step 15 (groups)    a_take_kept
 F13  fth_srch_disp    a dispatch is offered while its slot    a_take_kept, step 12             a_take_kept
                       is stopped                              (groups, batch)
 F14  fth_srch_disp    F13 and F7 together                     a_dispatch_pending, step 12      a_take_kept
                                                               (groups, batch)
+F15  fth_srch_rec     a result is taken while its register    a_held_match, step 14 (groups)   a_held_ready
+                      still holds one
+F16  fth_srch_rec     a held result is lost a cycle after it  none                             a_held_kept
+                      is stored
 ===  ===============  ======================================  ===============================  ==================
+
+With the result registers of fth_srch_rec, the groups task went to depth 16,
+and we ran ``make formal-srch-faults`` again for every fault, with
+``FORMAL_LIMIT=900`` for all but F1 and F6, two or three faults at a time on
+a machine loaded to between 5 and 19. F11 and F12 now fail
+a_take_kept at step 15 of the groups task, where depth 14 missed them, and
+the other rows are unchanged. In the F1 run the batch task reached its
+300-second limit at step 24 without a failure, and its other tasks passed.
+F16 loses a held result, which no bounded property sees, and ``a_held_kept``
+of fth_srch_rec fires first in simulation. We did not run it without that
+assertion.
 
 The edits of F1 to F10 were written anew from their descriptions for this
 run, so each may differ in detail from the fault of the first run. Against
@@ -2947,7 +2988,7 @@ the first error (``+verilator+error+limit``), seed 1 also fails
 a_dispatch_pending, a_frame_kept, a_record_once and a_summary_once. The
 bounded tasks miss it, because a skip needs two sibling hypotheses and a
 detection, which the free harness reaches only after 14 steps and the batch
-harness never.
+harness never. At depth 16 the groups task still misses it.
 
 F1 removes the mask that keeps a hypothesis taken by an engine out of the
 drops of the same cycle, and it is equivalent to the real slot. The take
