@@ -3846,16 +3846,23 @@ fth_ras   5,533   708.0      40.7 %  0       +1.121 ns  +0.030 ns  +1.562 ns  +0
 
 These runs have not finished and have no figures of the routed design:
 
-- ``fth_pe_leaf`` ran alone from the start of its round, on the RTL of the
-  synthesis figures above. After global routing and its repairs it met setup
-  at WC with +0.006 ns (16 endpoints on the leaf keys and statistics had
-  failed by up to 0.045 ns before the repair) and had no hold violation.
-  It had 61,798 cells, 4,180 of them hold buffers from clock tree
-  synthesis, in 7,171 um2 at 41 % utilization. The steps to global routing
-  took 78 minutes and peaked at 1.7 GB. The first pass of detailed routing
-  was half done after 65 minutes, at 14 GB, on a machine that other jobs
-  loaded to 15 to 30, and the run was stopped there. It has no DRC count and
-  no corner report.
+- ``fth_pe_leaf`` ran twice, each time from the start of a round, on the
+  RTL of the synthesis figures above. In the first run, after global routing
+  and its repairs it met setup at WC with +0.006 ns (16 endpoints on the
+  leaf keys and statistics had failed by up to 0.045 ns before the repair)
+  and had no hold violation. It had 61,798 cells, 4,180 of them hold buffers
+  from clock tree synthesis, in 7,171 um2 at 41 % utilization. The steps to
+  global routing took 78 minutes and peaked at 1.7 GB. The first pass of
+  detailed routing was half done after 65 minutes, at 14 GB, on a machine
+  that other jobs loaded to 15 to 30, and the run was stopped there. The
+  second run (``make pnr DESIGN=fth_pe_leaf``, six threads) reached global
+  routing in 50 minutes. Its repairs took the same 16 endpoints from
+  -0.045 ns to a worst setup slack of +0.006 ns (5.7 ps), with a worst hold
+  slack of +0.048 ns, 64,017 cells in 7,682 um2 and 43 % utilization. The
+  kernel ended its detailed routing for lack of memory 23 minutes in, at
+  13.7 GB and 20 % of the first pass, while the tests of other work used
+  most of the remaining memory. Neither run has a DRC count or a corner
+  report, so the leaf sort has no finished layout.
 - ``fth_path``, ``fth_csr`` and ``fth_dma`` were started in the first
   round, with ``fth_llr`` and ``fth_pe_wide_mem`` queued behind them, and
   ``fth_csr`` again in the second, which was stopped in placement to leave the cores to

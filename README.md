@@ -188,12 +188,13 @@ today's fth_llr. Its last results:
   synthesized again, and its timing step needs about 12 GB of memory.
 - Layout (`make pnr`) is unfinished after two rounds of runs. Only fth_ras
   has a finished layout. The leaf statistics and eight-key sort
-  (`fth_pe_leaf`, 56,809 cells at list size 8) ran alone from the start of
-  a round and reached detailed routing with setup met after global routing
-  (+0.006 ns at WC, no hold violation, 61,798 cells with 4,180 hold
-  buffers, 41 % utilization), but its first routing pass was half done after
-  65 minutes on a machine that other jobs loaded to 15 to 30, and the run
-  was stopped there, so it has no DRC count or corner report. The runs of
+  (`fth_pe_leaf`, 56,809 cells at list size 8) ran twice and both runs
+  reached detailed routing with setup and hold met after global routing
+  (best +0.006 ns setup and +0.048 ns hold at WC, 64,017 cells, 43 %
+  utilization). The first was stopped half way through the first routing
+  pass on a heavily loaded machine, and the kernel ended the second for lack
+  of memory at 13.7 GB, 20 % into that pass, so the leaf sort has no DRC
+  count or corner report. The runs of
   fth_path, fth_csr, fth_dma and fth_pe_wide_mem were started in the first
   round and fth_csr again in the second, and none finished. The runs of
   fth_pe_psum, fth_crc_proof, fth_crc_buf and of the submodules of fth_frz,
