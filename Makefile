@@ -311,6 +311,8 @@ mutants-ci:
 
 # SYNTHESIS
 # DESIGN names units of syn/config.mk to run in turn, otherwise every unit runs.
+# SYNTH_TIMING=0 skips the timing step and SYNTH_PART_WAIT=<minutes> lets a
+# top level wait for the run of its part beside it (syn/synth.sh).
 .PHONY: synth
 synth:
 	bash syn/synth.sh $(BUILD)/synth $(DESIGN)

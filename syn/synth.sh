@@ -114,34 +114,43 @@ for unit in "${units[@]}"; do
   # from an earlier run in this build folder, is joined to the unit's before
   # timing. The part's sources must not be newer than that netlist.
   parts=$(config_value "$unit" "${unit}_PARTS")
-  netlists=()
-  stale=0
-  for part in $parts; do
-    netlist=$(netlist_of "$part")
-    if [ ! -f "$netlist" ]; then
-      echo "synth: $unit: no netlist of $part in $build, synthesize $part first"
-      stale=1
-    elif [ -n "$(find $(config_value "$part" VERILOG_FILES) -newer "$netlist" | head -n 1)" ]; then
-      echo "synth: $unit: the netlist of $part is older than its sources, synthesize $part again"
-      stale=1
-    fi
-    netlists+=("$netlist")
-  done
-  if [ $stale -eq 1 ]; then
-    fail=1
-    continue
-  fi
-
-  # SYNTHESIS AND TIMING
+  # SYNTHESIS
   started=$SECONDS
   status=0
-  if [ ${#netlists[@]} -eq 0 ]; then
+  if [ -z "$parts" ]; then
     timeout 150m "${flow[@]}" synth > "$work/synth.log" 2>&1 || status=$?
   else
     shell=$work/shell
     shell_netlist=$shell/results/asap7/$unit/base/1_2_yosys.v
     timeout 150m "${flow[@]/#WORK_HOME=*/WORK_HOME=$shell}" "$shell_netlist" \
       > "$work/synth.log" 2>&1 || status=$?
+
+    # The shell needs no part netlist, so a part run may go on beside it.
+    # SYNTH_PART_WAIT gives it that many minutes more to finish its
+    # synthesis, which writes the database after the netlist.
+    netlists=()
+    stale=0
+    for part in $parts; do
+      [ $status -eq 0 ] || break
+      netlist=$(netlist_of "$part")
+      waited=0
+      while [ ! -f "${netlist%/*}/1_synth.odb" ] && [ $waited -lt "${SYNTH_PART_WAIT:-0}" ]; do
+        sleep 60
+        waited=$((waited + 1))
+      done
+      if [ ! -f "$netlist" ]; then
+        echo "synth: $unit: no netlist of $part in $build, synthesize $part first"
+        stale=1
+      elif [ -n "$(find $(config_value "$part" VERILOG_FILES) -newer "$netlist" | head -n 1)" ]; then
+        echo "synth: $unit: the netlist of $part is older than its sources, synthesize $part again"
+        stale=1
+      fi
+      netlists+=("$netlist")
+    done
+    if [ $stale -eq 1 ]; then
+      fail=1
+      continue
+    fi
 
     # OpenSTA reads no parameter list on a cell instance, so the overrides
     # that slang leaves on every black box are dropped before the join.
@@ -160,6 +169,16 @@ for unit in "${units[@]}"; do
     echo "synth: $unit: flow FAILED (log $work/synth.log)"
     grep -E -m 5 "ERROR|Error" "$work/synth.log" || tail -n 20 "$work/synth.log"
     fail=1
+    continue
+  fi
+
+  # TIMING
+  # SYNTH_TIMING=0 keeps the netlist and skips the timing run (about 12 GB
+  # for fth_top), for a netlist wanted only by the gate-level tests.
+  if [ "${SYNTH_TIMING:-1}" = 0 ]; then
+    echo "synth: $unit: netlist $(netlist_of "$unit")"
+    echo "synth: $unit: timing SKIPPED (SYNTH_TIMING=0), no area, slack or cell figures"
+    echo "synth: $unit: run time $(( (SECONDS - started) / 60 )) min $(( (SECONDS - started) % 60 )) s"
     continue
   fi
   if ! timeout 30m "${flow[@]}" run RUN_SCRIPT="$build/report.tcl" RUN_LOG_NAME_STEM=pre_place_timing \
