@@ -2534,9 +2534,12 @@ Errors, abort and reset
   leaves the table at that edge and is fth_rm's. A job that is being encoded
   runs on and its bank is freed at its header. Beats of a codeword whose
   header was already taken are still sent.
-- Reset clears the job table, the pointers, the intake, the pipeline valids
-  and the drain. The payload RAMs and the row banks are not cleared, and every
-  word is written before it is read.
+- Reset clears the job table, the pointers, the intake, the pipeline valids,
+  the drain and the row banks with their parities. The payload RAMs are not
+  cleared, and every word is written before it is read. The row banks are
+  cleared because synthesis may build a row's replacing write from the row's
+  old value, so a gate-level run from X would read X in the bank check
+  (Fathom-SCL verification, "Gate-level tests").
 
 Timing
 ~~~~~~
@@ -3274,7 +3277,11 @@ older than the engine sources, so fth_top is run together with the engine as
 passed to slang by the flow's ``VERILOG_TOP_PARAMS``). Its netlist keeps the
 module name fth_top and joins the same fth_pe netlist, so it is run as
 ``make synth DESIGN="fth_pe fth_top_e1"`` or after an fth_pe run of the same
-sources. It is the netlist of the gate-level tests, because the Icarus
+sources. For the gate-level tests alone, ``SYNTH_TIMING=0`` skips the
+timing step (about 12 GB for fth_top) and prints no figures, and
+``SYNTH_PART_WAIT=<minutes>`` lets the fth_top_e1 run wait that long for the
+engine netlist of an fth_pe run started beside it, because the shell is
+synthesized without it. It is the netlist of the gate-level tests, because the Icarus
 compile of a four-engine netlist (3.3 million cells) would need about 30 GB
 by our estimate from smaller netlists.
 

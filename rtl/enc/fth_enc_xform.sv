@@ -53,11 +53,17 @@ module fth_enc_xform
   // bitwise. Rows arrive in ascending order, so row r is first written by
   // input row r itself, and that write replaces whatever the bank held.
   // Each row keeps the parity of what was added to it.
+  // The banks are cleared at reset although every row is written before
+  // it is read. Synthesis may build the replacing write from the row's old
+  // value, and the completion check then reads X in a run from X.
   beat_t [BANKS-1:0][ROWS-1:0] row_r;
   logic  [BANKS-1:0][ROWS-1:0] parity_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_u_valid) begin
+    if (!i_rst_n) begin
+      row_r    <= '0;
+      parity_r <= '0;
+    end else if (i_u_valid) begin
       for (int r = 0; r < ROWS; r++) begin
         if (ROW_W'(r) == i_u_tag.row) begin
           row_r[i_u_tag.bank][r]    <= v;
