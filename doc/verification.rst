@@ -1164,11 +1164,9 @@ ENGINE_STATE, and runs 1,000 more cycles. It passes when:
 - SCRUB_BUSY reads 0 within 4,096 cycles;
 - ENGINE_EN reads ``2^NUM_ENGINES - 1`` and ENGINE_STATE reads 0.
 
-Its first run on the ``fth_top_e1`` netlist failed. o_axi_wlast and
-o_cb_tlast were X in all 3,072 cycles checked, with their VALIDs at 0, while
-every other listed output was known and SCRUB_BUSY read 0 at cycle 2,053
-after release. The run took 972 s and 4 GB in Icarus. ``make netlist-test``
-has not been run on the netlist.
+Its first run on the ``fth_top_e1`` netlist failed, because o_axi_wlast and
+o_cb_tlast had no reset and were X in all 3,072 cycles checked. It passed
+once both were reset. The run took 972 s and 4 GB in Icarus.
 
 ``make netlist-test`` runs one top-level test on the netlist by replay.
 ``tb_top`` is built on the one-engine RTL with ``TB_TOP_PORTS_ONLY``, which
@@ -1191,6 +1189,79 @@ missing trace, an unparsed line or a trace without its end line.
 ``make netlist-rtl`` runs the two benches on the RTL in Verilator. It checks
 the benches and shows that the trace replays on the design it was recorded
 from. Verilator has two states, so it does not check X there.
+
+``make synth DESIGN="fth_pe fth_top_e1" SYNTH_TIMING=0`` makes the netlist
+without the timing step, which needs about 12 GB for fth_top and gives no
+figure these tests use.
+
+Results
+~~~~~~~
+
+The netlist of this round was made from the RTL with the LLR sub-banks and
+before the row bank reset below (``make synth DESIGN=fth_pe SYNTH_TIMING=0``
+and ``make synth DESIGN=fth_top_e1 SYNTH_TIMING=0 SYNTH_PART_WAIT=90`` side
+by side, 68 and 70 minutes on a loaded machine).
+
+======================  ====================  ==================================
+target                  design                result
+======================  ====================  ==================================
+``make netlist-rtl``    one-engine RTL,       passed: scrub done 2,053 cycles
+                        before the row bank   after release, 3,921 of 3,923
+                        reset                 trace cycles compared with no
+                                              difference
+``make netlist-test``   netlist of that RTL   FAILED: AWVALID X from cycle
+                                              2,204, WVALID from 2,205, CB
+                                              TVALID from 2,209, where the RTL
+                                              has 0. 5,193 mismatches in 3,921
+                                              compared cycles, 1,186 s in
+                                              Icarus
+``make netlist-reset``  netlist of that RTL   not run, for lack of time
+======================  ====================  ==================================
+
+The failure is the same as on the netlist before the LLR sub-banks. Neither
+test has been run on a netlist of the RTL with the row bank reset.
+
+Tracing the X
+~~~~~~~~~~~~~
+
+We traced the first X outside the make targets, on a scratch copy of the
+netlist. An include in the fth_top module logs every cycle in which a net
+of that module turns X or known, and a script walks back from an output
+through the cells that drive it, and through each flop to the cycle in which
+it turned X. The chain for AWVALID, WVALID and CB TVALID is one:
+
+=====  ==========================================================
+cycle  flop that turned X
+=====  ==========================================================
+2,193  ``u_enc.entry_r`` bit 5 (``mem_err`` of job table entry 0),
+       from the bank check of ``u_enc.u_xform`` in the cycle before
+2,194  ``u_enc.u_xform.active_r``, then ``cw_valid_r``
+2,196  ``u_rm.u_cw_store`` full flags, then the output FIFO count
+2,200  ``u_rm.u_drain.state_r``, then ``estat_valid_r`` at 2,201
+2,202  ``u_dma.u_stat`` request, then ``u_dma.u_wr.cur_valid_r``
+2,204  ``u_dma.u_wr.aw_valid_r`` (AWVALID), WVALID one cycle later
+2,209  ``u_rm.u_drain.tvalid_r`` (CB TVALID)
+=====  ==========================================================
+
+The row banks of fth_enc_xform (``row_r`` and ``parity_r``, 2,080 flops) had
+no reset. In the RTL a row's first write replaces its contents, so the bank
+check never reads an old value. The mapped netlist builds part of that write
+as an XOR with the old contents, which is the same function, but an X there
+stays X after the write. In the cycle of the check, 16, 11 and 34 of the 64
+bits of rows 1 to 3 of bank 0 were still X after their writes, so the check,
+the job's code and everything behind it went X. The RTL is correct in two
+states, but a control decision rests on flops that are never reset, so we
+fixed it in the RTL as for WLAST and TLAST: ``fth_enc_xform`` now clears both
+banks and their parities at reset. ``make test-enc`` and ``make lint``
+passed after the change. The benches were not changed.
+
+To check the fix without a new netlist, we forced the D inputs of those
+2,080 flops to 0 while reset was asserted, in the scratch copy, and ran the
+replay again. CB TVALID then stayed known, but AWVALID went X at cycle 2,270
+and WVALID at 2,271. That X comes from the engine: ``o_res_valid`` and
+``o_res`` of the fth_pe instance turned X at cycle 2,266, and the result
+receiver of fth_srch passed it to the write engine. Its source inside the
+engine has not been traced yet.
 
 Coverage
 --------
