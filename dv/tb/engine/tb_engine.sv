@@ -206,6 +206,62 @@ module tb_engine;
     end
   end
 
+  // OLDER FRAME WAITS
+  // A cycle is charged to the other frame only while both frames are busy.
+  // The sequencer states are S_RUN (2), S_LEAF_WAIT (3) and S_FINAL_WAIT (5).
+  int wait_cause[NUM_FRAMES];
+
+  for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_wait_probe
+    localparam int OTHER = NUM_FRAMES - 1 - f;
+    int state;
+    logic leaf_or_final_wait;
+
+    assign state = int'(dut.g_frame[f].u_frame.u_seq.state_r);
+    assign leaf_or_final_wait = state == 3 || state == 5;
+
+    always_comb begin
+      wait_cause[f] = -1;
+      if (dut.beat_valid[f] && !dut.beat_grant[f]) begin
+        if (dut.u_core.touches_wide[f] && dut.u_core.wide_lock[OTHER]) wait_cause[f] = WAIT_BEAT_MIX;
+        else if (dut.u_core.x_valid_r && dut.beat[f].src != fth_pe_pkg::MEM_WIDE &&
+                 int'(dut.u_core.x_beat_r.frame) == OTHER)
+          wait_cause[f] = WAIT_BEAT_FLOP;
+        else if (dut.beat_grant[OTHER]) wait_cause[f] = WAIT_BEAT_OTHER;
+      end else if ((dut.node_req[f] && !dut.node_grant[f]) ||
+                   (leaf_or_final_wait && dut.r0_valid[f] && !dut.r0_pop[f])) begin
+        wait_cause[f] = WAIT_PATH;
+      end else if (dut.init_want[f] && int'(dut.path_init_frame) == OTHER) begin
+        wait_cause[f] = WAIT_PATH_INIT;
+      end else if (leaf_or_final_wait && !dut.crc_idle[f] && dut.crc_busy_r &&
+                   int'(dut.crc_frame_r) == OTHER) begin
+        wait_cause[f] = WAIT_CRC_NODE;
+      end else if (leaf_or_final_wait && dut.job_r[f] && !dut.crc_busy_r && dut.crc_want[f] &&
+                   int'(dut.entry_frame) == OTHER) begin
+        wait_cause[f] = WAIT_CRC_ENTRY;
+      end else if (dut.final_req[f] && !dut.final_grant[f]) begin
+        wait_cause[f] = WAIT_FINAL;
+      end else if (dut.res_valid[f] && !dut.res_grant[f]) begin
+        wait_cause[f] = WAIT_RESULT;
+      end else if (dut.load_req[f] && !dut.load_grant[f]) begin
+        wait_cause[f] = WAIT_LOAD;
+      end else if (dut.prog_req[f] && !dut.prog_grant[f]) begin
+        wait_cause[f] = WAIT_PROG_REQ;
+      end else if (state == 2 && (!dut.g_frame[f].u_frame.u_seq.head_valid ||
+                   (dut.g_frame[f].u_frame.u_seq.is_op && !dut.g_frame[f].u_frame.u_seq.next_valid))) begin
+        wait_cause[f] = WAIT_SUPPLY;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    int older;
+    older = int'(dut.older_r);
+    if (bus.rst_n && dut.busy == '1) begin
+      bus.older_busy_cycles++;
+      if (wait_cause[older] >= 0) bus.older_waits[wait_cause[older]]++;
+    end
+  end
+
   // A broken rule counts against the running test, so the other tests still run.
   function automatic void rule_broken(string rule);
     env.board.fail($sformatf("%0s broken at cycle %0d", rule, env.cycle));

@@ -74,4 +74,9 @@ interface tb_engine_if (
   int crc_first[NUM_FRAMES];
   int crc_end[NUM_FRAMES];
 
+  // Cycles the older frame waited on the other frame, by cause (the WAIT
+  // constants of tb_engine_pkg), counted by tb_engine and cleared by a test
+  int older_waits[16];
+  int older_busy_cycles;
+
 endinterface

@@ -26,6 +26,37 @@ package tb_engine_pkg;
   localparam int BACKDOOR_COMPARE = 6;  // bit memory words changed since the copy
   localparam int BACKDOOR_CRC = 7;  // CRC entry buffer
 
+  // OLDER FRAME WAITS
+  // Causes counted by the probes of tb_engine, at most one per cycle, in this
+  // order of priority
+  localparam int WAIT_BEAT_MIX = 0;  // macro beat held while the other frame holds the macros
+  localparam int WAIT_BEAT_FLOP = 1;  // flop beat in the cycle after the other frame's macro beat
+  localparam int WAIT_BEAT_OTHER = 2;  // beat held for another reason, the other frame issues
+  localparam int WAIT_PATH = 3;  // split request or rate-0 penalty not taken by fth_path
+  localparam int WAIT_PATH_INIT = 4;
+  localparam int WAIT_CRC_NODE = 5;  // fth_crc busy with the other frame's update
+  localparam int WAIT_CRC_ENTRY = 6;  // entry lane given to the other frame
+  localparam int WAIT_FINAL = 7;
+  localparam int WAIT_RESULT = 8;
+  localparam int WAIT_LOAD = 9;
+  localparam int WAIT_PROG_REQ = 10;
+  localparam int WAIT_SUPPLY = 11;  // running with no instruction to issue
+  localparam int WAIT_CAUSES = 12;
+  localparam string WAIT_NAMES[WAIT_CAUSES] = '{
+      "macro mix",
+      "flop after macro",
+      "beat other",
+      "path",
+      "path init",
+      "crc node",
+      "crc entry",
+      "final",
+      "result",
+      "load",
+      "program request",
+      "supply"
+  };
+
   // RANDOM SOURCE
   // A local xorshift generator keeps every run reproducible from +seed alone.
   class tb_rng;
@@ -457,10 +488,12 @@ package tb_engine_pkg;
     int stall_percent;
     int gap_percent;
     int switch_percent;
+    bit round_robin;  // alternate among ready frames as fth_frz does
     bit active[NUM_FRAMES];
     int slot_of[NUM_FRAMES];
     int word_index[NUM_FRAMES];
     int frame;
+    int frame_last;
     bit presenting;
 
     // Use accounting: dispatches waiting for their request, the dispatch of each stream
@@ -637,12 +670,18 @@ package tb_engine_pkg;
       vif.prog_valid = 1'b0;
       vif.prog_frame = FRAME_W'(rng.range(0, NUM_FRAMES - 1));
       vif.prog_data  = {rng.next(), rng.next()};
-      foreach (active[f]) if (active[f] && offerable(f)) choices.push_back(f);
+      foreach (active[f])
+        if (active[f] && offerable(f) && (!round_robin || vif.prog_ready[f])) choices.push_back(f);
       if (choices.size() == 0 || rng.chance(gap_percent)) return;
 
       // A word that did not move may give way to the other frame.
-      if (!active[frame] || !offerable(frame) || rng.chance(switch_percent))
+      if (round_robin) begin
+        frame = choices[0];
+        foreach (choices[i]) if (choices[i] != frame_last) frame = choices[i];
+        frame_last = frame;
+      end else if (!active[frame] || !offerable(frame) || rng.chance(switch_percent)) begin
         frame = choices[rng.range(0, choices.size()-1)];
+      end
       vif.prog_valid = 1'b1;
       vif.prog_frame = FRAME_W'(frame);
       vif.prog_data = words[slot_of[frame]][word_index[frame]];

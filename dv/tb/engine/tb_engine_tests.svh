@@ -24,6 +24,7 @@ class tb_engine_tests;
     env.board.done = {};
     env.board.flushed = {};
     env.programs.release_on_stream = 1'b0;
+    env.programs.round_robin = 1'b0;
     env.vif.uncorr_allowed = 1'b0;
   endtask
 
@@ -316,6 +317,88 @@ class tb_engine_tests;
     finish("latency");
   endtask
 
+  // OLDER FRAME WITH A YOUNGER ONE ON THE ENGINE
+  // The first code goes to an idle engine, and a second decode follows at a
+  // growing offset: the same code, the other worst code and a short one.
+  int older_totals[WAIT_CAUSES];
+  int younger_worst;
+
+  task run_older_latency();
+    localparam int OFFSET_STEP = 16;
+    localparam int OFFSET_MAX = 400;
+    localparam int PARTNER_AL[3] = '{8, 16, 4};
+    localparam int PARTNER_A[3] = '{140, 140, 100};
+    int latency;
+    int worst;
+
+    start("older_latency");
+    env.stalls(1'b0);
+    env.programs.round_robin = 1'b1;
+    older_pair(1'b0, 0, 0, 0, latency);
+    $display("tb_engine: older_latency alone: %0d cycles", latency);
+    worst = latency;
+    younger_worst = 0;
+    older_totals = '{default: 0};
+    for (int offset = 0; offset <= OFFSET_MAX; offset += OFFSET_STEP) begin
+      foreach (PARTNER_AL[p]) begin
+        older_pair(1'b1, offset, PARTNER_AL[p], PARTNER_A[p], latency);
+        if (latency > worst) worst = latency;
+      end
+    end
+    $display("tb_engine: older_latency worst older %0d cycles, worst younger %0d cycles",
+             worst, younger_worst);
+    foreach (older_totals[cause])
+      if (older_totals[cause] != 0)
+        $display("tb_engine: older_latency waits on the younger frame, %0s: %0d cycles",
+                 WAIT_NAMES[cause], older_totals[cause]);
+    finish("older_latency");
+  endtask
+
+  // One decode of A = 140 at AL 8 on an idle engine, joined by a partner
+  // offset cycles after its dispatch
+  task automatic older_pair(bit with_partner, int offset, int al, int a, output int latency);
+    tb_hyp first;
+    tb_hyp second;
+    int younger;
+    string waits;
+
+    first = env.make_hyp("older_latency", 8, 140);
+    first.rnti_en = '1;
+    env.predict(first);
+    env.queue_hyp(first);
+    while (first.dispatch_cycle < 0) @(posedge env.vif.clk);
+    env.vif.older_waits = '{default: 0};
+    env.vif.older_busy_cycles = 0;
+    if (with_partner) begin
+      second = env.make_hyp("older_latency", al, a);
+      second.rnti_en = '1;
+      env.predict(second);
+      repeat (offset) @(posedge env.vif.clk);
+      env.queue_hyp(second);
+    end
+    env.wait_done(CYCLES_PER_HYP);
+
+    latency = (first.result_cycle < 0) ? -1 : int'(first.result_cycle - first.dispatch_cycle);
+    env.board.check(latency >= 0 && latency <= LATENCY_LIMIT, $sformatf(
+                    "older latency %0d cycles above %0d with %0s dispatched %0d cycles later",
+                    latency, LATENCY_LIMIT, with_partner ? second.describe() : "nothing",
+                    with_partner ? second.dispatch_cycle - first.dispatch_cycle : 0));
+    if (!with_partner) return;
+
+    younger = (second.result_cycle < 0) ? -1 : int'(second.result_cycle - second.dispatch_cycle);
+    if (younger > younger_worst) younger_worst = younger;
+    waits = "";
+    foreach (older_totals[cause]) begin
+      older_totals[cause] += env.vif.older_waits[cause];
+      if (env.vif.older_waits[cause] != 0)
+        waits = {waits, $sformatf(", %0s %0d", WAIT_NAMES[cause], env.vif.older_waits[cause])};
+    end
+    $display(
+        "tb_engine: older_latency AL %0d A %0d at +%0d: older %0d, younger %0d cycles, %0d both busy%0s",
+        al, a, second.dispatch_cycle - first.dispatch_cycle, latency, younger,
+        env.vif.older_busy_cycles, waits);
+  endtask
+
   `include "tb_engine_err_tests.svh"
   `include "tb_engine_restart_tests.svh"
 
@@ -330,6 +413,7 @@ class tb_engine_tests;
       "threshold": run_threshold();
       "two_frames": run_two_frames();
       "latency": run_latency();
+      "older_latency": run_older_latency();
       "flush": run_flush();
       "mem_error": run_mem_error();
       "prog_error": run_prog_error();

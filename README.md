@@ -217,6 +217,15 @@ today's fth_llr. Its last results:
   apart in dispatch order, so a resource that the engines share after the
   load holds them in turn. It has not been traced (`doc/design_review.rst`,
   C1).
+- The older frame of an engine loses cycles to the younger one. An A = 140
+  AL 8 decode dispatched to an idle engine takes 872 cycles alone and 921
+  to 1,034 when a second decode joins it 2 to 402 cycles later (`make
+  test-engine ENGINE_TEST=older_latency`, which is not yet part of the
+  default run because it fails). Its testbench probes charge 96 % of the
+  excess to two issue rules of the beat arbiter: the flop beat held in the
+  cycle after a macro beat of the younger frame (5,236 cycles over the 78
+  pairs) and the older frame's macro beat held while the younger frame is
+  inside an op that touches the stage 7 and 8 macros (2,198 cycles).
 - The engine load bound of `tb_llr` (61 cycles, `make test-llr`) is the
   latency budget of the top level, not a bound derived from the read
   arbitration. The worst load found is 48 cycles, in a directed case of
