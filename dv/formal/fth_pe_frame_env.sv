@@ -209,6 +209,7 @@ module fth_pe_frame_env
       .o_beat_valid     (beat_valid),
       .o_beat           (beat),
       .i_beat_grant     (i_beat_grant),
+      .o_parked         (),
       .i_drained        (drained),
       .i_settled        (settled),
       .o_zero           (zero),

@@ -5,8 +5,9 @@ module fth_path
     localparam int unsigned PEN_W = 16,
     localparam int unsigned MAG_W = LLR_W - 1
 ) (
-    input logic i_clk,
-    input logic i_rst_n,
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic [FRAME_W-1:0] i_older,
 
     input logic               i_init_valid,
     input logic [FRAME_W-1:0] i_init_frame,
@@ -124,10 +125,9 @@ module fth_path
   // wide stage 1 multiplexers start at a flop.
   logic [NUM_FRAMES-1:0] split_left_nxt;
   logic [NUM_FRAMES-1:0] can_issue_nxt;
-  logic [   FRAME_W-1:0] last_issue_nxt;
+  logic [   FRAME_W-1:0] issue_pick_nxt;
   logic                  issue_r;
   logic [   FRAME_W-1:0] issue_frame_r;
-  logic [   FRAME_W-1:0] last_issue_r;
   logic                  s1_valid_r;
   logic [   FRAME_W-1:0] s1_frame_r;
 
@@ -142,18 +142,17 @@ module fth_path
     assign can_issue_nxt[f] = split_left_nxt[f] & ~issue_here;
   end
 
-  // Alternate when both frames are ready, so each keeps its two-cycle loop.
-  assign last_issue_nxt = issue_r ? issue_frame_r : last_issue_r;
+  // The older frame goes first when both are ready. A frame never issues in
+  // two cycles in a row, so each still keeps its two-cycle loop.
+  assign issue_pick_nxt = can_issue_nxt[i_older] ? i_older : ~i_older;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_r       <= 1'b0;
       issue_frame_r <= '0;
-      last_issue_r  <= '0;
     end else begin
       issue_r       <= |can_issue_nxt;
-      issue_frame_r <= can_issue_nxt[~last_issue_nxt] ? ~last_issue_nxt : last_issue_nxt;
-      last_issue_r  <= last_issue_nxt;
+      issue_frame_r <= issue_pick_nxt;
     end
   end
 
@@ -312,7 +311,8 @@ module fth_path
 
   // DONE
   // A leaf without splits finishes in its request cycle and may meet the last
-  // split of the other frame. The loser waits one cycle in pending_r.
+  // split of the other frame. The younger frame then waits one cycle in
+  // pending_r.
   logic [NUM_FRAMES-1:0] finish;
   logic [NUM_FRAMES-1:0] want_done;
   logic                  done_pick;
@@ -328,7 +328,7 @@ module fth_path
 
   assign done_pick = |want_done;
   assign done_pick_frame = (pending_r[1] & ~init_hit[1]) ? 1'b1 :
-      (pending_r[0] & ~init_hit[0]) ? 1'b0 : (want_done[1] ? 1'b1 : 1'b0);
+      (pending_r[0] & ~init_hit[0]) ? 1'b0 : (want_done[i_older] ? i_older : ~i_older);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

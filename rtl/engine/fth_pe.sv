@@ -86,6 +86,7 @@ module fth_pe
   logic [NUM_FRAMES-1:0] beat_valid;
   beat_t [NUM_FRAMES-1:0] beat;
   logic [NUM_FRAMES-1:0] beat_grant;
+  logic [NUM_FRAMES-1:0] parked;
   logic [NUM_FRAMES-1:0] drained;
   logic [NUM_FRAMES-1:0] settled;
   logic [NUM_FRAMES-1:0] rd_en;
@@ -323,6 +324,7 @@ module fth_pe
         .o_beat_valid    (beat_valid[f]),
         .o_beat          (beat[f]),
         .i_beat_grant    (beat_grant[f]),
+        .o_parked        (parked[f]),
         .i_drained       (drained[f]),
         .i_settled       (settled[f]),
         .i_rd_en         (rd_en[f]),
@@ -390,6 +392,7 @@ module fth_pe
       .i_beat_valid     (beat_valid),
       .i_beat           (beat),
       .o_beat_grant     (beat_grant),
+      .i_parked         (parked),
       .o_drained        (drained),
       .o_settled        (settled),
       .o_rd_en          (rd_en),
@@ -485,6 +488,7 @@ module fth_pe
   fth_path u_path (
       .i_clk        (i_clk),
       .i_rst_n      (dp_rst_n),
+      .i_older      (older_r),
       .i_init_valid (path_init_valid),
       .i_init_frame (path_init_frame),
       .i_node_valid (node_valid),

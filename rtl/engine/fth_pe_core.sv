@@ -14,6 +14,7 @@ module fth_pe_core
     input  logic  [NUM_FRAMES-1:0] i_beat_valid,
     input  beat_t [NUM_FRAMES-1:0] i_beat,
     output logic  [NUM_FRAMES-1:0] o_beat_grant,
+    input  logic  [NUM_FRAMES-1:0] i_parked,
     output logic  [NUM_FRAMES-1:0] o_drained,
     output logic  [NUM_FRAMES-1:0] o_settled,
 
@@ -61,22 +62,45 @@ module fth_pe_core
   // issued in the same cycle, so a flop beat never follows a macro beat
   // directly. Macro beats of the two frames never interleave, because a
   // stage 8 read of one frame could meet a stage 7 write of the other.
+  //
+  // The younger frame touches the macros only while the older one is parked,
+  // so its macro beats never hold an older beat in the next cycle. A younger
+  // beat with a flop or channel source may also write the macros while the
+  // older frame runs an F, G or GC away from them. The older frame takes the
+  // macros over from an open op of the younger one once that op's beats have
+  // landed and its last word is whole. A younger op cut off in the middle of a
+  // word may finish the word when the older frame waits on it, which avoids a
+  // deadlock.
   logic                        x_valid_r;
   beat_t                       x_beat_r;
   logic  [NUM_FRAMES-1:0]      wide_open_r;  // frame is inside an op that touches the macros
   logic  [NUM_FRAMES-1:0][2:0] wide_beats_r;  // macro beats of the frame in flight
+  logic  [NUM_FRAMES-1:0]      half_word_r;  // first chunk of the frame's macro word in asm_r
   logic  [NUM_FRAMES-1:0]      wide_lock;
+  logic  [NUM_FRAMES-1:0]      younger_held;
   logic  [NUM_FRAMES-1:0]      allowed;
   logic  [NUM_FRAMES-1:0]      touches_wide;
+  logic  [   FRAME_W-1:0]      younger;
   logic                        grant_any;
   logic  [   FRAME_W-1:0]      grant_frame;
   beat_t                       beat;
 
+  assign younger = ~i_older;
+
   for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_allow
+    localparam int OTHER = NUM_FRAMES - 1 - f;
+    logic is_younger;
+
+    assign is_younger = younger == FRAME_W'(f);
     assign touches_wide[f] = (i_beat[f].src == MEM_WIDE) | (i_beat[f].dst == MEM_WIDE);
-    assign wide_lock[f] = wide_open_r[f] | (wide_beats_r[f] != '0);
+    assign wide_lock[f] = (wide_beats_r[f] != '0) |
+        (wide_open_r[f] & (~is_younger | half_word_r[f]));
+    assign younger_held[f] = is_younger & touches_wide[f] & ~i_parked[OTHER] &
+        ~((i_beat[f].src != MEM_WIDE) & ~touches_wide[OTHER] &
+          (i_beat[OTHER].op inside {OP_F, OP_G, OP_GC})) &
+        ~(half_word_r[f] & i_beat_valid[OTHER] & touches_wide[OTHER]);
     assign allowed[f] = i_beat_valid[f] & ~(x_valid_r & (i_beat[f].src != MEM_WIDE)) &
-        (~touches_wide[f] | ~wide_lock[NUM_FRAMES-1-f]);
+        (~touches_wide[f] | ~wide_lock[OTHER]) & ~younger_held[f];
   end
 
   always_comb begin
@@ -338,11 +362,14 @@ module fth_pe_core
         inflight_r[f]   <= '0;
         wide_beats_r[f] <= '0;
         wide_open_r[f]  <= 1'b0;
+        half_word_r[f]  <= 1'b0;
       end else begin
         inflight_r[f]   <= inflight_r[f] + 6'(up) - 6'(down);
         wide_beats_r[f] <= wide_beats_r[f] + 3'(wide_up) - 3'(wide_down);
         if (wide_up) wide_open_r[f] <= ~i_beat[f].last;
         else if (!i_beat_valid[f]) wide_open_r[f] <= 1'b0;
+        if (up && i_beat[f].dst == MEM_WIDE) half_word_r[f] <= ~i_beat[f].pair_hi;
+        else if (!i_beat_valid[f]) half_word_r[f] <= 1'b0;
       end
     end
 
@@ -378,6 +405,11 @@ module fth_pe_core
   for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_check
     a_inflight_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r[f] <= 6'd4);
+
+    a_wide_after_landed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_beat_grant[f] && touches_wide[f] |->
+        wide_beats_r[NUM_FRAMES-1-f] == '0 && !half_word_r[NUM_FRAMES-1-f]);
   end
 `endif
 

@@ -55,6 +55,7 @@ module fth_pe_frame
     output logic  o_beat_valid,
     output beat_t o_beat,
     input  logic  i_beat_grant,
+    output logic  o_parked,
     input  logic  i_drained,
     input  logic  i_settled,
 
@@ -228,6 +229,7 @@ module fth_pe_frame
       .o_beat_valid     (o_beat_valid),
       .o_beat           (o_beat),
       .i_beat_grant     (i_beat_grant),
+      .o_parked         (o_parked),
       .i_drained        (i_drained),
       .i_settled        (i_settled),
       .o_zero           (zero),

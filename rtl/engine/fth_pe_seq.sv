@@ -53,6 +53,7 @@ module fth_pe_seq
     output logic  o_beat_valid,
     output beat_t o_beat,
     input  logic  i_beat_grant,
+    output logic  o_parked,      // no beat request in the next cycle
     input  logic  i_drained,
     input  logic  i_settled,
 
@@ -230,6 +231,9 @@ module fth_pe_seq
   assign o_leaf = head;
   assign o_node_req = node_ready & ~fail;
   assign o_leaf_end = (state_r == S_SPLIT) & i_done;
+
+  // The op after a leaf issues in the cycle after the leaf end at the earliest.
+  assign o_parked = ~(state_r inside {S_LOAD, S_RUN}) & ~o_leaf_end;
 
   // ABORT CAUSES
 

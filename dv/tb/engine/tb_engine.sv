@@ -230,6 +230,10 @@ module tb_engine;
       end else if ((dut.node_req[f] && !dut.node_grant[f]) ||
                    (leaf_or_final_wait && dut.r0_valid[f] && !dut.r0_pop[f])) begin
         wait_cause[f] = WAIT_PATH;
+      end else if (dut.u_path.can_issue_nxt == '1 && int'(dut.u_path.issue_pick_nxt) == OTHER) begin
+        wait_cause[f] = WAIT_SPLIT_ISSUE;
+      end else if (dut.u_path.want_done[f] && int'(dut.u_path.done_pick_frame) == OTHER) begin
+        wait_cause[f] = WAIT_LEAF_END;
       end else if (dut.init_want[f] && int'(dut.path_init_frame) == OTHER) begin
         wait_cause[f] = WAIT_PATH_INIT;
       end else if (leaf_or_final_wait && !dut.crc_idle[f] && dut.crc_busy_r &&
@@ -259,6 +263,8 @@ module tb_engine;
     if (bus.rst_n && dut.busy == '1) begin
       bus.older_busy_cycles++;
       if (wait_cause[older] >= 0) bus.older_waits[wait_cause[older]]++;
+      if (dut.u_core.younger_held[1-older] && dut.beat_valid[1-older] && dut.beat_grant == '0)
+        bus.younger_idle_held++;
     end
   end
 

@@ -78,5 +78,6 @@ interface tb_engine_if (
   // constants of tb_engine_pkg), counted by tb_engine and cleared by a test
   int older_waits[16];
   int older_busy_cycles;
+  int younger_idle_held;  // younger beat held for the older frame with no beat issued
 
 endinterface

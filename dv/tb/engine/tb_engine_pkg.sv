@@ -41,7 +41,9 @@ package tb_engine_pkg;
   localparam int WAIT_LOAD = 9;
   localparam int WAIT_PROG_REQ = 10;
   localparam int WAIT_SUPPLY = 11;  // running with no instruction to issue
-  localparam int WAIT_CAUSES = 12;
+  localparam int WAIT_SPLIT_ISSUE = 12;  // fth_path issues the other frame's split step
+  localparam int WAIT_LEAF_END = 13;  // fth_path sends the other frame's done
+  localparam int WAIT_CAUSES = 14;
   localparam string WAIT_NAMES[WAIT_CAUSES] = '{
       "macro mix",
       "flop after macro",
@@ -54,7 +56,9 @@ package tb_engine_pkg;
       "result",
       "load",
       "program request",
-      "supply"
+      "supply",
+      "split issue",
+      "leaf end"
   };
 
   // RANDOM SOURCE

@@ -369,6 +369,7 @@ class tb_engine_tests;
     while (first.dispatch_cycle < 0) @(posedge env.vif.clk);
     env.vif.older_waits = '{default: 0};
     env.vif.older_busy_cycles = 0;
+    env.vif.younger_idle_held = 0;
     if (with_partner) begin
       second = env.make_hyp("older_latency", al, a);
       second.rnti_en = '1;
@@ -394,9 +395,9 @@ class tb_engine_tests;
         waits = {waits, $sformatf(", %0s %0d", WAIT_NAMES[cause], env.vif.older_waits[cause])};
     end
     $display(
-        "tb_engine: older_latency AL %0d A %0d at +%0d: older %0d, younger %0d cycles, %0d both busy%0s",
+        "tb_engine: older_latency AL %0d A %0d at +%0d: older %0d, younger %0d cycles, %0d both busy, younger held %0d%0s",
         al, a, second.dispatch_cycle - first.dispatch_cycle, latency, younger,
-        env.vif.older_busy_cycles, waits);
+        env.vif.older_busy_cycles, env.vif.younger_idle_held, waits);
   endtask
 
   `include "tb_engine_err_tests.svh"
@@ -449,6 +450,7 @@ class tb_engine_tests;
     run("threshold");
     run("two_frames");
     run("latency");
+    run("older_latency");
     run("flush");
     run("mem_error");
     run("prog_error");

@@ -188,6 +188,7 @@ module tb_path;
   logic                                               node_valid;
   logic                                               node_ready;
   logic    [   FRAME_W-1:0]                           node_frame;
+  logic    [   FRAME_W-1:0]                           older;  // any frame, redrawn every cycle
   fth_op_e                                            node_op;
   logic    [   LOG_N_W-1:0]                           node_stage;
   logic    [ LIST_SIZE-1:0][    PEN_W-1:0]            node_pen0;
@@ -207,6 +208,7 @@ module tb_path;
   fth_path u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_older      (older),
       .i_init_valid (init_valid),
       .i_init_frame (init_frame),
       .i_node_valid (node_valid),
@@ -313,6 +315,7 @@ module tb_path;
       node_valid <= 1'b0;
       presented = null;
     end else begin
+      older <= FRAME_W'($urandom_range(1));
       // done first, so a request taken in the done cycle sees the frame free
       if (done_valid) begin
         if (!outstanding[done_frame] || expect_silence) begin
@@ -825,6 +828,7 @@ module tb_path;
     node_valid = 1'b0;
     init_frame = '0;
     node_frame = '0;
+    older = '0;
     node_op = OP_R0;
     node_stage = '0;
     node_pen0 = '0;
