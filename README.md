@@ -169,23 +169,18 @@ today's fth_llr. Its last results:
 
 ## Known issues
 
-- Every unit and the whole design (fth_top with four engines) met 384 MHz
-  at the slow corner before placement, the engine and fth_top by only
-  0.109 ns, on a stage 7 macro read through SECDED into the metric update of
-  fth_path (`make synth DESIGN="fth_pe fth_top"`). With that path and the
-  other paths from a frame's fail into the metric adders restructured
-  (groups F and G of the design notes, "Failing paths"), the engine alone
-  meets 384 MHz with 0.223 ns (`make synth DESIGN=fth_pe`, 72 minutes on a
-  loaded machine). Its
-  319 endpoints under 0.3 ns all lie on the path from the instruction queue
-  head of `fth_pe_prog` to the slot reference counts of `fth_pe_ptr`, which
-  has not been changed. The engine was synthesized again with the same result
-  (705,241 cells, 0.223 ns). fth_top with one engine (`make synth
-  DESIGN=fth_top_e1`, 1,151,845 cells, before the LLR sub-banks) meets it
-  with 0.163 ns, on the APB read from `i_paddr` to `o_prdata`, which had
-  0.274 ns in the run before; the cause of the difference was not looked
-  into. fth_top with four engines has not been
-  synthesized again, and its timing step needs about 12 GB of memory.
+- fth_top with four engines has not been synthesized since the engine's
+  fail paths were restructured, and its timing step needs about 12 GB of
+  memory. The engine alone met 384 MHz with 0.223 ns before placement
+  (`make synth DESIGN=fth_pe`, 705,241 cells), all 319 ends under 0.3 ns
+  on the path from the instruction queue head of `fth_pe_prog` to the slot
+  reference counts of `fth_pe_ptr`, which has not been changed. fth_top with
+  one engine (`make synth DESIGN=fth_top_e1`, 1,151,845 cells, before the
+  LLR sub-banks) met it with 0.163 ns, on the APB read from `i_paddr` to
+  `o_prdata`, which had 0.274 ns in the run before; the cause of the
+  difference was not looked into. The beat arbiter of `fth_pe_core` and the
+  split issue of `fth_path` have changed since those runs (the older frame
+  first), and their timing has not been run again.
 - Layout (`make pnr`) is unfinished after two rounds of runs. Only fth_ras
   has a finished layout. The leaf statistics and eight-key sort
   (`fth_pe_leaf`, 56,809 cells at list size 8) ran twice and both runs
@@ -195,8 +190,9 @@ today's fth_llr. Its last results:
   pass on a heavily loaded machine, and the kernel ended the second for lack
   of memory at 13.7 GB, 20 % into that pass, so the leaf sort has no DRC
   count or corner report. The runs of
-  fth_path, fth_csr, fth_dma and fth_pe_wide_mem were started in the first
-  round and fth_csr again in the second, and none finished. The runs of
+  fth_path, fth_csr and fth_dma were started in the first round, with
+  fth_llr and fth_pe_wide_mem queued behind them, and fth_csr again in the
+  second, and none finished. The runs of
   fth_pe_psum, fth_crc_proof, fth_crc_buf and of the submodules of fth_frz,
   fth_srch, fth_enc and fth_rm have never been started, and most of those
   submodules have not been synthesized on their own. fth_llr has grown to
@@ -243,17 +239,18 @@ today's fth_llr. Its last results:
   macro or flop reaching control logic, or the X pessimism of the cell
   models, are the likely sources. The netlist is from before the LLR
   sub-banks, so today's fth_llr has not been simulated as a netlist.
-- The rate matcher sends fewer than 16 coded bits per cycle for E below 128
-  (about 10.7 at E = 64), because its lane group spans at most two short
-  columns of the interleaver triangle (`make test-rm`).
+- The rate matcher sends fewer than 16 coded bits per cycle for E below 128,
+  because its lane group spans at most two short columns of the interleaver
+  triangle. This follows from the design and is not measured: `make test-rm`
+  measures the rate from E = 128 up.
 - The codeword stores of fth_enc and fth_rm are flops with one parity bit
   per row or beat, not RAMs behind a wrapper, because they are written or
   read in many rows per cycle. A flop upset between the check and the
   transfer is not detected.
-- Coverage points missed by every test: a one-beat LLR candidate and a
-  malformed first beat in `fth_llr_ingest`, a one-bit rate-1 leaf at stage 0
-  in `fth_frz_walk` (not shown reachable), a leaf or header word arriving in
-  `S_RUN` of `fth_pe_seq`, and a few saturation arms (`doc/verification.rst`,
+- Coverage points missed by every test: a malformed first beat in
+  `fth_llr_ingest`, a one-bit rate-1 leaf at stage 0 in `fth_frz_walk` (not
+  shown reachable), a leaf or header word arriving in `S_RUN` of
+  `fth_pe_seq`, and a few saturation arms (`doc/verification.rst`,
   Coverage). Toggle coverage is not collected.
 - The job-accounting proof covers the status path from the status requests
   to the producer index and the error log (`make formal`). The write
@@ -276,8 +273,9 @@ today's fth_llr. Its last results:
   k-induction at the shipped size with the record unit's outputs cut. The
   proof assumes the record unit's requeue rule, which only simulation
   checks, and it shows that the planted fault F1 is equivalent (Fathom-SCL
-  verification, "Take proof"). On a heavily loaded machine the intake task
-  came within seconds of its limit of 300 seconds.
+  verification, "Take proof"). In one run on a heavily loaded machine with
+  its memory nearly full, the intake task hit its limit of 300 seconds and
+  failed, while it passes in under a minute on a lightly loaded one.
 - The false-alarm figure has little margin, because the thresholds ship at
   4095 and the rate rests on the CRC alone. About 0.76 detections are
   expected in 200,000 noise-only hypotheses at eight RNTIs, so a run of
