@@ -763,7 +763,10 @@ Errors and reset
   fails the compile. A parity error in the answer buffer is handled as in
   "Encode masks".
 - Reset clears the key table, the counts, the streams, any compile, the held
-  encode request and the answer. ``o_cmp_ready``, ``o_prog_req_ready``,
+  encode request, the answer and the walk's stack depth. The depth is
+  cleared again at the start of every walk, but the mapped clear of one bit
+  reads another, so without the reset a gate-level run from X keeps it X
+  (Fathom-SCL verification, "Gate-level tests"). ``o_cmp_ready``, ``o_prog_req_ready``,
   ``o_emask_req_ready`` and ``o_emask_valid`` are low while reset is
   asserted, and a request is accepted in the first cycle after it.
 

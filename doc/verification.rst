@@ -1198,7 +1198,7 @@ Results
 ~~~~~~~
 
 The netlist of this round was made from the RTL with the LLR sub-banks and
-before the row bank reset below (``make synth DESIGN=fth_pe SYNTH_TIMING=0``
+before the two resets below (``make synth DESIGN=fth_pe SYNTH_TIMING=0``
 and ``make synth DESIGN=fth_top_e1 SYNTH_TIMING=0 SYNTH_PART_WAIT=90`` side
 by side, 68 and 70 minutes on a loaded machine).
 
@@ -1206,8 +1206,8 @@ by side, 68 and 70 minutes on a loaded machine).
 target                  design                result
 ======================  ====================  ==================================
 ``make netlist-rtl``    one-engine RTL,       passed: scrub done 2,053 cycles
-                        before the row bank   after release, 3,921 of 3,923
-                        reset                 trace cycles compared with no
+                        before the resets     after release, 3,921 of 3,923
+                                              trace cycles compared with no
                                               difference
 ``make netlist-test``   netlist of that RTL   FAILED: AWVALID X from cycle
                                               2,204, WVALID from 2,205, CB
@@ -1219,7 +1219,7 @@ target                  design                result
 ======================  ====================  ==================================
 
 The failure is the same as on the netlist before the LLR sub-banks. Neither
-test has been run on a netlist of the RTL with the row bank reset.
+test has been run on a netlist of the RTL with the resets.
 
 Tracing the X
 ~~~~~~~~~~~~~
@@ -1255,14 +1255,36 @@ fixed it in the RTL as for WLAST and TLAST: ``fth_enc_xform`` now clears both
 banks and their parities at reset. ``make test-enc`` and ``make lint``
 passed after the change. The benches were not changed.
 
-To check the fix without a new netlist, we forced the D inputs of those 2,080
-flops to 0 while reset was asserted, in the scratch copy, and ran the replay
-again (3,921 cycles compared, 3,340 mismatches). CB TVALID, every other
-handshake output, PREADY and the interrupt then stayed known in every cycle,
-but AWVALID went X at cycle 2,270 and WVALID at 2,271. That X comes from the
-engine: ``o_res_valid`` and ``o_res`` of the fth_pe instance turned X at cycle
-2,266, and the result receiver of fth_srch passed it to the write engine. Its
-source inside the engine has not been traced yet.
+To check the fix without a new netlist, we forced the D inputs of those
+2,080 flops to 0 while reset was asserted, in the scratch copy, and ran the
+replay again (3,921 cycles compared, 3,340 mismatches). CB TVALID, every
+other handshake output, PREADY and the interrupt then stayed known in every
+cycle, but AWVALID went X at cycle 2,270 and WVALID at 2,271. A second run
+with the same watch in every module of the engine netlist showed that the
+engine only passed this X on. Its chain starts in fth_frz:
+
+=====  ==========================================================
+cycle  flop that turned X
+=====  ==========================================================
+2,255  ``u_frz.u_walk.depth_r`` bit 2, from bit 1, which had stayed X
+       through the W_HEAD clear of the first walk at cycle 2,252
+2,257  ``u_frz.u_walk.state_r``, then ``o_done`` at 2,260
+2,261  ``u_frz.o_cmp_err`` and ``o_cmp_done_valid``
+2,262  ``u_srch.g_slot[0].u_slot.u_prog.state_r``, then ``prog_ok_r``
+2,264  ``u_srch.u_disp.pick_valid_r``, then ``disp_valid_r`` at 2,265
+2,266  the sequencer state of engine frame 0, ``o_res_valid`` and
+       ``o_res`` of fth_pe
+2,270  AWVALID, through the record writer of fth_srch
+=====  ==========================================================
+
+The stack depth of fth_frz_walk had no reset and is cleared in W_HEAD before
+every walk. In the netlist the clear of bit 1 is an OA21 whose inputs
+include bit 0 of the old depth, so the X of power-up survived it. It is the
+same kind of fault as the row banks, and fth_frz_walk now clears the depth
+at reset as well. ``make test-frz`` and the lint of fth_frz passed after the
+change. The replay of the scratch copy with both sets of flops forced to 0
+through reset was not run to its end in time, and no netlist of the RTL
+with both changes has been made or simulated.
 
 Coverage
 --------

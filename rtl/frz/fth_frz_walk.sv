@@ -300,6 +300,11 @@ module fth_frz_walk
       end
       default: ;
     endcase
+
+    // The stack depth is also cleared at reset, although W_HEAD clears it
+    // before every walk. The mapped clear of one bit reads another, so an
+    // unset depth stays X through W_HEAD in a gate-level run from X.
+    if (!i_rst_n) depth_r <= '0;
   end
 
   assign o_lookup_valid = emit_valid && emit_lookup;
