@@ -1209,6 +1209,8 @@ target                  design                result
                         before the resets     after release, 3,921 of 3,923
                                               trace cycles compared with no
                                               difference
+``make netlist-rtl``    one-engine RTL with   passed, with the same figures
+                        both resets
 ``make netlist-test``   netlist of that RTL   FAILED: AWVALID X from cycle
                                               2,204, WVALID from 2,205, CB
                                               TVALID from 2,209, where the RTL
@@ -1283,8 +1285,10 @@ include bit 0 of the old depth, so the X of power-up survived it. It is the
 same kind of fault as the row banks, and fth_frz_walk now clears the depth
 at reset as well. ``make test-frz`` and the lint of fth_frz passed after the
 change. The replay of the scratch copy with both sets of flops forced to 0
-through reset was not run to its end in time, and no netlist of the RTL
-with both changes has been made or simulated.
+through reset was stopped at cycle 1,185 for lack of time, before the
+cycles of interest, and no netlist of the RTL with both changes has been
+made or simulated. ``make lint`` passed before the change to fth_frz_walk,
+and only the fth_frz lint (Verilator and slang) was run after it.
 
 Coverage
 --------
