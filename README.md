@@ -157,15 +157,16 @@ which runs have not finished.
 The gate-level tests use the netlist of `fth_top_e1`: fth_top with one
 engine (`NUM_ENGINES = 1`), synthesized from the same RTL as the four-engine
 build and joined with the fth_pe netlist of the same run. The last netlist
-(1,151,845 cells, +0.163 ns at WC before placement) was made from the RTL
-with WLAST and TLAST reset but before the LLR sub-banks, so it does not hold
-today's fth_llr. Its last results:
+was made from the RTL with the LLR sub-banks, without the timing step
+(`make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`), and before the two resets
+below, so it does not hold today's fth_enc_xform and fth_frz_walk. Its
+last results:
 
 | target | check | last result |
 |---|---|---|
-| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | passed: every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release |
-| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | FAILED: from cycle 2,204, soon after the first descriptor traffic that follows the scrub, AWVALID and WVALID of the AXI manager and TVALID of the coded-bit stream are X in the netlist where the RTL has 0, 5,147 mismatches in 3,905 compared cycles (about 20 minutes in Icarus) |
-| `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed: scrub done 2,053 cycles after release, 3,905 of 3,907 trace cycles compared with no difference |
+| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | not run on the last netlist; on the netlist before the sub-banks it passed, every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release |
+| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | FAILED: AWVALID, WVALID and the coded-bit TVALID are X from cycles 2,204, 2,205 and 2,209 where the RTL has 0, 5,193 mismatches in 3,921 compared cycles (1,186 s in Icarus) |
+| `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed on today's RTL: scrub done 2,053 cycles after release, 3,921 of 3,923 trace cycles compared with no difference |
 
 ## Known issues
 
@@ -233,12 +234,13 @@ today's fth_llr. Its last results:
   of the new one has been timed on an idle machine (Fathom-SCL
   verification, "Run time in CI").
 - The replay of `net_smoke` on the `fth_top_e1` netlist (`make
-  netlist-test`) fails. From cycle 2,204, soon after the first descriptor
-  traffic, AWVALID, WVALID and the coded-bit TVALID are X in the netlist
-  while the RTL drives 0. The X has not been traced. A read of an unwritten
-  macro or flop reaching control logic, or the X pessimism of the cell
-  models, are the likely sources. The netlist is from before the LLR
-  sub-banks, so today's fth_llr has not been simulated as a netlist.
+  netlist-test`) fails: AWVALID, WVALID and the coded-bit TVALID are X from
+  cycles 2,204, 2,205 and 2,209. The X came from flops that had no reset
+  and whose mapped logic keeps an X through their first write or clear: the
+  row banks of fth_enc_xform and the stack depth of fth_frz_walk. Both are
+  now cleared at reset, but no netlist of that RTL has been simulated, and
+  no run got past cycle 2,270, so later X sources may remain (Fathom-SCL
+  verification, "Gate-level tests").
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128,
   because its lane group spans at most two short columns of the interleaver
   triangle. This follows from the design and is not measured: `make test-rm`
