@@ -1670,6 +1670,66 @@ bank. A frame that waits on its own writes issues its next op one cycle after
 the last PE cycle (two cycles after a macro read). The op after a rate-0 leaf
 does not wait, since that leaf decides nothing.
 
+Older frame first
+~~~~~~~~~~~~~~~~~
+
+The younger frame must not cost the older one a cycle, so that a decode
+dispatched to an idle engine keeps its idle-engine latency. The two issue
+rules above do not ensure this on their own. A macro beat of the younger
+frame in a cycle the older frame leaves idle holds the older frame's flop
+beat in the next cycle, and the younger frame's next macro beat then takes
+that cycle, and so on to the end of its macro run. An op that the younger
+frame has opened on the macros also holds every macro beat of the older
+frame until the op ends. We therefore add these rules:
+
+- A younger beat that reads or writes the macros issues only while the older
+  frame is parked, which means it cannot ask for a beat in the next cycle
+  (it waits on a leaf, or it is past ``OP_END``). A younger beat with a flop
+  or channel source may also write the macros while the older frame's next
+  op is an F, G or GC on the flops.
+- The older frame takes the macros over from an open op of the younger
+  frame once that op's beats have landed and its last macro word is whole.
+  A younger op stopped after the first chunk of a word may finish the word
+  when the older frame waits on it, so the two frames cannot block each
+  other.
+- fth_path issues the split steps and sends the leaf ends of the older frame
+  first when both frames are ready. A frame never issues two split steps in
+  a row, so each still keeps its two-cycle loop.
+
+The ``older_latency`` test of ``make test-engine`` dispatches A = 140 at AL 8
+to an idle engine and a second decode 2 to 402 cycles later (A = 140 at AL 8
+or AL 16, or A = 100 at AL 4), 78 pairs in all, with the program port
+alternating between the frames as fth_frz does. Before these rules the older
+frame took 921 to 1,034 cycles and the younger one 885 to 1,235. The older
+frame now takes 872 to 879 cycles (873.9 on average), and the younger one
+897 to 1,262 (1,111.7 on average, 1,065.8 before), so the younger frame pays
+for what the older one gains. Probes in the testbench charge the
+remaining waits to the macro takeover (136 cycles over the 78 pairs) and to
+fth_crc (16 cycles).
+
+The younger frames also pay at the top level. With seed 1 ``make
+test-top_perf`` gives 876 cycles in perf_latency (unchanged), 9,568 cycles
+in perf_engine_bound (9,220 before), 7,294 in perf_mixed (7,476 before) and
+7.8 % instruction-supply stalls in perf_supply (3.5 % before). The
+throughput test of ``make test-top_main`` takes 4,811 cycles (4,510 before).
+Two variants were tried and not kept:
+
+- Parking the older frame also while it holds fewer than two instructions
+  and no program word waits for it gave 9,581, 7,324 and 4,810 cycles.
+- Holding a younger macro beat only while an older beat waits, so that the
+  younger frame again takes single idle cycles of the older one, gave 889.6
+  cycles on average and 897 at most for the older frame in
+  ``older_latency`` and 1,092.8 on average for the younger one. It was not
+  run at the top level.
+
+The engine's timing has not been run again after these rules. The younger
+frame's beat grant now also depends on the older frame's parked flag
+(sequencer state and fth_path's done, about three levels from flops), on
+the older frame's head op (about three levels from the instruction queue
+head, on the path that ends at the slot reference counts) and on the older
+frame's beat valid (two levels), all ahead of the grant multiplexer. In
+fth_path the done pick gains one multiplexer level before its register.
+
 PE groups are not regrouped over fewer live paths. The cycle model shows the
 target met without it (see the latency budget), and stage 7 and 8 banks would
 need a second bank dimension to feed eight chunks of one slot per cycle.

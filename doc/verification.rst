@@ -789,13 +789,14 @@ crc_proof     the same at the proof size, and 17 CRC6 code cases of N = 16:
               detection on path 0 and on another path, threshold, CRC failure at
               the last leaf and early stop
 engine        noiseless and noisy frames, equal metrics, all-pairs splits, early
-              stop, threshold, two frames, latency, flush (a result waiting behind
+              stop, threshold, two frames, latency, the older frame's latency
+              with a younger decode joining it, flush (a result waiting behind
               the other frame's among them), memory and program
               errors (a flipped CRC entry among them), restarts at every point of
               a frame with the program uses checked, all against the model
-engine_proof  the same tests at the proof size except latency, flush, restart
-              and memory errors, plus codes sent with E = 16, all against the
-              model, with the pointer-safety checkers bound
+engine_proof  the same tests at the proof size except the two latency tests,
+              flush, restart and memory errors, plus codes sent with E = 16,
+              all against the model, with the pointer-safety checkers bound
 csr           register access, reset values, interrupt coalescing, the error
               log, every counter with its sums and saturation, fth_top_cnt alone
 dma           prefetch, 4 KB splits, eight reads, status ring full, failed status

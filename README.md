@@ -125,9 +125,10 @@ clause.
 | target | requirement | measured | make target |
 |---|---|---|---|
 | dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 872 cycles (engine), 876 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
-| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,510 cycles decoding while LLRs arrive, 9,220 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
-| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,476 cycles | `make test-top_perf` (perf_mixed) |
-| instruction-supply stalls in the engine-bound run | none stated | 3.5 % of frame cycles | `make test-top_perf` (perf_supply) |
+| dispatch to result, N = 512, K = 164, idle engine joined by a second decode 2 to 402 cycles later | 900 cycles | 872 to 879 cycles | `make test-engine` (older_latency) |
+| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,811 cycles decoding while LLRs arrive, 9,568 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
+| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,294 cycles | `make test-top_perf` (perf_mixed) |
+| instruction-supply stalls in the engine-bound run | none stated | 7.8 % of frame cycles | `make test-top_perf` (perf_supply) |
 | LLR ingest at AL 1, 2, 4, 8 and 16 and in batches of mixed levels, four engines loading from the bank being filled | 1 beat per cycle | 1.000 beats per cycle | `make test-llr` |
 | LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
 | LLR ingest at the top level, levels falling and rising within a batch, engines loading | 1 beat per cycle after the first beat of a batch | 1.000 beats per cycle in all 8 batches | `make test-top_main` (ingest_levels) |
@@ -217,15 +218,18 @@ today's fth_llr. Its last results:
   apart in dispatch order, so a resource that the engines share after the
   load holds them in turn. It has not been traced (`doc/design_review.rst`,
   C1).
-- The older frame of an engine loses cycles to the younger one. An A = 140
-  AL 8 decode dispatched to an idle engine takes 872 cycles alone and 921
-  to 1,034 when a second decode joins it 2 to 402 cycles later (`make
-  test-engine ENGINE_TEST=older_latency`, which is not yet part of the
-  default run because it fails). Its testbench probes charge 96 % of the
-  excess to two issue rules of the beat arbiter: the flop beat held in the
-  cycle after a macro beat of the younger frame (5,236 cycles over the 78
-  pairs) and the older frame's macro beat held while the younger frame is
-  inside an op that touches the stage 7 and 8 macros (2,198 cycles).
+- The engine's timing has not been run again since the older frame was
+  given the macros and fth_path first (Fathom-SCL design notes, "Older
+  frame first"). The younger frame's beat grant now also depends on the
+  older frame's parked flag, head op and beat valid, two to three levels
+  ahead of the grant multiplexer, one of them on the path from the
+  instruction queue head to the slot reference counts.
+- With the older frame first, the engine-bound runs are slower: 9,568
+  cycles in perf_engine_bound (9,220 before, `make test-top_perf`) and
+  4,811 in throughput (4,510 before, `make test-top_main`), with
+  instruction-supply stalls at 7.8 % of frame cycles (3.5 % before). The
+  younger frame now waits for the older one's idle cycles on the macros,
+  and the cost has not been won back.
 - The engine load bound of `tb_llr` (61 cycles, `make test-llr`) is the
   latency budget of the top level, not a bound derived from the read
   arbitration. The worst load found is 48 cycles, in a directed case of
