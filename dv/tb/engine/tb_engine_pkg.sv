@@ -678,7 +678,8 @@ package tb_engine_pkg;
         if (active[f] && offerable(f) && (!round_robin || vif.prog_ready[f])) choices.push_back(f);
       if (choices.size() == 0 || rng.chance(gap_percent)) return;
 
-      // A word that did not move may give way to the other frame.
+      // Round robin takes the frame not served last. Otherwise a word that did
+      // not move may give way to the other frame.
       if (round_robin) begin
         frame = choices[0];
         foreach (choices[i]) if (choices[i] != frame_last) frame = choices[i];
