@@ -1712,7 +1712,10 @@ test-top_perf`` gives 876 cycles in perf_latency (unchanged), 9,568 cycles
 in perf_engine_bound (9,220 before), 7,294 in perf_mixed (7,476 before) and
 7.8 % instruction-supply stalls in perf_supply (3.5 % before). The
 throughput test of ``make test-top_main`` takes 4,811 cycles (4,510 before).
-Two variants were tried and not kept:
+In perf_load_contention (``make test-top_load``) the streaming variant with
+the program already compiled now gives 878 and 879 cycles, and the other
+two variants still miss 900 for a cause shared between the engines. Two
+variants of the rules were tried and not kept:
 
 - Parking the older frame also while it holds fewer than two instructions
   and no program word waits for it gave 9,581, 7,324 and 4,810 cycles.

@@ -133,7 +133,7 @@ clause.
 | LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
 | LLR ingest at the top level, levels falling and rising within a batch, engines loading | 1 beat per cycle after the first beat of a batch | 1.000 beats per cycle in all 8 batches | `make test-top_main` (ingest_levels) |
 | engine load, request to last beat, four loads of four candidates of one bank | 61 cycles, the budget that keeps dispatch to result within 900 (900 - 879 + 40) | 48 cycles at most over seeds 1 to 8 | `make test-llr` |
-| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 to 961 cycles landed, up to 1,052 while the bank fills: missed | `make test-top_load` (perf_load_contention) |
+| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 to 962 cycles landed, 881 to 967 while the bank fills (878 and 879 with the program already compiled): missed | `make test-top_load` (perf_load_contention) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
 | doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
@@ -210,10 +210,13 @@ today's fth_llr. Its last results:
 - PE regrouping while fewer than eight paths live is not built.
 - Four idle engines that take hypotheses of four AL 8 and AL 16
   candidates of one bank at once miss the 900 cycles from dispatch to
-  result: 876, 904, 933 and 961 cycles with every LLR landed, and up to
-  1,052 while the bank is still being filled (`make test-top_load`,
-  perf_load_contention, a known failure). The loads are no longer the
-  cause, because every frame takes its first instruction 70 to 75 cycles
+  result: 876, 904, 934 and 962 cycles with every LLR landed, and 881, 910,
+  939 and 967 while the bank is still being filled (`make test-top_load`,
+  perf_load_contention with seed 1, a known failure). The streaming
+  variant with the program already compiled now passes, its four frames
+  taking 878 and 879 cycles since the older frame of an engine was given
+  the macros first. The loads are no longer the cause of the other two,
+  because every frame takes its first instruction 70 to 75 cycles
   after dispatch, as a lone load does. The results come about 28 cycles
   apart in dispatch order, so a resource that the engines share after the
   load holds them in turn. It has not been traced (`doc/design_review.rst`,
