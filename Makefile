@@ -26,8 +26,8 @@ endif
 # Each dv/tb/<name>/<name>.mk provides the target test-<name>.
 TESTS := mem vectors model model_proof frz llr csr dma srch_model path path_proof crc crc_proof engine engine_proof srch enc rm ras top_main top_reset
 # Tests that fail today. They run after the others and report, and README
-# lists them.
-KNOWN_FAIL := top_load
+# lists them. None fails today.
+KNOWN_FAIL :=
 
 -include $(wildcard dv/tb/*/*.mk)
 -include dv/coverage/coverage.mk

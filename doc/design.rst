@@ -1764,9 +1764,12 @@ test-top_perf`` gives 876 cycles in perf_latency (unchanged), 9,568 cycles
 in perf_engine_bound (9,220 before), 7,294 in perf_mixed (7,476 before) and
 7.8 % instruction-supply stalls in perf_supply (3.5 % before). The
 throughput test of ``make test-top_main`` takes 4,811 cycles (4,510 before).
-In perf_load_contention (``make test-top_load``) the streaming variant with
-the program already compiled now gives 878 and 879 cycles, and the other
-two variants still miss 900 for a cause shared between the engines. Two
+In perf_load_contention the streaming variant with the program already
+compiled now gives 878 and 879 cycles. Together with the result registers
+of fth_srch_rec (see "Records"), the whole case passes in the coverage build
+of ``make test-top_perf``: 876 cycles landed and 880 to 882 while the bank
+fills. There, with seed 1, perf_engine_bound takes 9,513 cycles, throughput
+4,793 and perf_supply counts 7.9 % stall cycles. Two
 variants of the rules were tried and not kept:
 
 - Parking the older frame also while it holds fewer than two instructions
@@ -2313,9 +2316,10 @@ was not measured.
 Before the registers, a result was taken only while the sequence was idle.
 Four engines that finished together in ``perf_load_contention`` were then
 answered 876, 904, 933 and 961 cycles after dispatch, and their frames stayed
-busy in the meantime. With the registers, ``make test-top_load`` gives 876
-cycles for each of the four when every LLR has landed. While the bank is
-still being filled the test still fails. With the program compiled during
+busy in the meantime. With the registers, perf_load_contention gives 876
+cycles for each of the four when every LLR has landed. While the bank was
+still being filled the test still failed, until the older frame of an
+engine was given the macros first (see "Older frame first"). With the program compiled during
 the batch the four take 1,034, 955, 932 and 960 cycles, and with it compiled
 beforehand 958, 959, 958 and 959 cycles. In the second case every hypothesis
 is dispatched 9 cycles after its TLAST and takes its first instruction 70 to

@@ -216,16 +216,19 @@ error in either half behave as the notes state. The faults below were shown.
        word address, with the same 16 macros, and each load port reads
        ahead from a window of eight words, taking whichever of its next
        words sits in a free sub-bank (``design.rst``, fth_llr, Loads). The
-       latency is not fully: with the loads as fast as a lone one, four
-       engines started together gave 876 to 961 cycles, about 28 cycles
-       apart in dispatch order, because fth_srch_rec took one result at a
-       time. It now has a result register per engine, and the four landed
-       results take 876 cycles each. While the bank fills, 932 to 1,034
-       cycles remain, from a cause before the result port that has not been
-       traced.
+       latency took two more fixes. With the loads as fast as a lone one,
+       four engines started together gave 876 to 961 cycles, about 28
+       cycles apart in dispatch order, because fth_srch_rec took one result
+       at a time. It now has a result register per engine. While the bank
+       fills, younger frames join the four engines, and a younger frame's
+       macro beats held the older frame's beats. The older frame now has the
+       macros and fth_path first (design notes, "Older frame first"). Fixed,
+       at the cost of engine-bound throughput (9,513 cycles in
+       perf_engine_bound, 9,220 before), which is listed in the README.
      - ``tb_llr`` four-loads phase, idle and while the bank fills: pass.
-       ``tb_top`` test ``perf_load_contention`` (``make test-top_load``):
-       fails, a known issue.
+       ``tb_engine`` test ``older_latency``: 872 to 879 cycles.
+       ``tb_top`` test ``perf_load_contention`` (``make test-top_perf``):
+       passes, 876 to 882 cycles in all three runs.
    * - C2
      - A batch in falling level order (AL 16, then AL 1, then another
        candidate) stalls ingest. The AL 1 candidate fills the second

@@ -217,12 +217,12 @@ hand-made descriptors, beats and decode results.
        dispatch to the address handshake of the hypothesis's record write,
        with no limit of its own.
      - latency target, design review C1
-     - fails on seed 1, 876 cycles for all four landed, 932 to 1,034
-       streaming and 958 to 959 with the program compiled
-       (``make test-top_load``, a known issue). Before the result registers
-       of fth_srch_rec it gave 876 to 961, up to 1,052 and up to 959, and on
-       the RTL before the sub-banks 972 to 1,057, 1,039 to 1,145 and 961 to
-       973.
+     - passes on seed 1, 876 cycles for all four landed, 880 to 882
+       streaming and 878 to 879 with the program compiled (``make
+       test-top_perf``). Before the older frame was given the macros first
+       it gave 876, 932 to 1,034 and 958 to 959, before the result registers
+       of fth_srch_rec 876 to 961, up to 1,052 and up to 959, and on the RTL
+       before the sub-banks 972 to 1,057, 1,039 to 1,145 and 961 to 973.
    * - ``perf_supply``
      - Instruction-supply stall cycles of the engine-bound run, counted from
        the program queues of the frames through probes.
@@ -266,12 +266,16 @@ result register per engine in fth_srch_rec the four landed results all come
 876 cycles after dispatch. While the bank fills the case still fails, with
 932 to 1,034 cycles when the program is compiled during the batch and 958 to
 959 when it is compiled beforehand. In the second run the four end within
-one cycle of each other, so the result path does not explain that excess,
-and we have not traced it. The case runs as its own group,
-``make test-top_load``, which ``make test`` reports as a known failure.
+one cycle of each other, so the result path does not explain that excess.
+It came from the younger frames that joined each engine while the first
+four decoded (Fathom-SCL design notes, "Older frame first"). With the
+older frame first on the macros and in fth_path, the case passes in all
+three runs: 876 cycles for each landed result, 880 to 882 while the bank
+fills and 878 to 879 with the program compiled, and it now runs in
+``make test-top_perf``.
 
-We ran the case again with the record write time added (``make
-test-top_load``, seed 1, plain ``tb_top`` build). The landed run gave 876,
+Before the older-frame rules and the result registers, we ran the case with
+the record write time added (seed 1, plain ``tb_top`` build). The landed run gave 876,
 904, 934 and 962 cycles from dispatch to result and 904, 931, 965 and 989
 from dispatch to the record write, so each record follows its result by 27
 to 31 cycles, near the 25 that the design notes give a detection's record
@@ -1399,7 +1403,7 @@ points and of its branch points after exclusions, with every cover point of
 the test plan reached. ``make coverage`` fails when a test of the CI list
 fails, when a run leaves no data, when either figure is below 90 % or when a
 cover point is not reached. The known failures of the Makefile
-(``KNOWN_FAIL``, today ``top_load``) run after the others and are reported,
+(``KNOWN_FAIL``, empty today) run after the others and are reported,
 but they do not fail the run. A run that fails stops in ``$fatal`` before it
 writes its data, and its empty data file is then deleted, so a failing group
 adds no points.
@@ -1562,17 +1566,9 @@ Two points are weaker than the case they stand for:
 Results
 ~~~~~~~
 
-We ran ``make coverage JOBS=4`` from an empty coverage build folder on the
-shared eight-core machine. Every one of the 20 test targets passed, and the
-run took 12.5 minutes, of which the ``tb_top`` build took 10.6. The build
-folder holds 4.2 GB.
-
-That run was made before fth_llr was split into sub-banks, and before later,
-smaller changes in most other units, so the tables below and the list of
-uncovered code are figures of that RTL. The model self-tests were left out
-of it then. They now run in the coverage build without coverage, which
-gives 24 test targets, with ``top_load`` run after them as a known failure.
-No line, branch or cover point figures of today's RTL are recorded here.
+The figures below come from ``make test-coverage`` inside a whole
+``.ci/run`` of today's RTL in a fresh clone on the eight-core machine, with
+other jobs beside it. All 24 test targets passed.
 
 .. list-table::
    :header-rows: 1
@@ -1591,20 +1587,20 @@ No line, branch or cover point figures of today's RTL are recorded here.
      - 68 of 68
      - 176 of 176
    * - ``fth_enc``
-     - 75 of 75
+     - 76 of 76
      - 158 of 158
    * - ``fth_frz``
-     - 185 of 186
-     - 238 of 242
+     - 186 of 187
+     - 240 of 244
    * - ``fth_llr``
-     - 118 of 118
-     - 181 of 190
+     - 96 of 96
+     - 180 of 188
    * - ``fth_path``
      - 47 of 47
-     - 54 of 54
+     - 52 of 52
    * - ``fth_pe``
-     - 213 of 214
-     - 364 of 364
+     - 215 of 216
+     - 368 of 368
    * - ``fth_ras``
      - 17 of 17
      - 21 of 24
@@ -1612,8 +1608,8 @@ No line, branch or cover point figures of today's RTL are recorded here.
      - 94 of 94
      - 168 of 170
    * - ``fth_srch``
-     - 168 of 168
-     - 339 of 340
+     - 171 of 171
+     - 348 of 348
    * - ``fth_top``
      - 6 of 6
      - 6 of 6
@@ -1621,8 +1617,8 @@ No line, branch or cover point figures of today's RTL are recorded here.
      - 13 of 13
      - 36 of 36
    * - total
-     - 1,110 of 1,112 (99.8 %)
-     - 1,879 of 1,900 (98.9 %)
+     - 1,095 of 1,097 (99.8 %)
+     - 1,891 of 1,910 (99.0 %)
 
 Every cover point was reached:
 
@@ -1633,19 +1629,19 @@ Every cover point was reached:
    * - cover point
      - hits
    * - ``c_equal_metrics``
-     - 1,858
+     - 2,239
    * - ``c_dec_puncture_edge``
      - 2
    * - ``c_dec_shorten_edge``
      - 6
    * - ``c_dec_e_above_n``
-     - 219
+     - 239
    * - ``c_enc_puncture_edge``
      - 32
    * - ``c_enc_shorten_edge``
      - 25
    * - ``c_enc_e_above_n``
-     - 491
+     - 495
    * - ``c_crc_pass_threshold``
      - 20
    * - ``c_deadline_last_wr_err``
@@ -1661,14 +1657,13 @@ carry no point after exclusions.
 Uncovered code
 ~~~~~~~~~~~~~~
 
-These are the points that no test reached in that run, largest first. They
-are the input for new tests, and none of them is excluded. The line numbers
-are those of today's sources. We moved each point to them by reading the
-changes since the run, so whether a point is still missed is known only from
-a new run. This applies most to fth_llr_ingest, whose store path now also
-takes the first beat of the next batch (``pass_on``).
+These are the points that no test reached, largest first. They are the
+input for new tests, and none of them is excluded. The line blocks are those
+of the run's uncovered list. The single arms were carried over from an
+earlier run by reading the changes since, because the report lists whole
+blocks only.
 
-- ``fth_llr_ingest.sv`` lines 298 to 300 and 305 to 311: a first beat that
+- ``fth_llr_ingest.sv`` lines 298 to 300 and 304 to 311: a first beat that
   is good and also the last of its candidate, and a malformed first beat
   (TKEEP or TLAST wrong). The first case cannot occur. Every value of the
   AL field gives a candidate of at least 7 beats (``al_beats``), so a first
@@ -1677,7 +1672,7 @@ takes the first beat of the next batch (``pass_on``).
 - ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
   frozen, which becomes a one-bit rate-1 leaf. We have not checked whether
   the walk can reach it.
-- ``fth_pe_seq.sv`` lines 242 and 243: a leaf, rate-0 or header word that
+- ``fth_pe_seq.sv`` lines 246 and 247: a leaf, rate-0 or header word that
   arrives in ``S_RUN``, which gives HYP_PROG_ERROR. No test sends such a
   program. The ``prog_error`` test of ``tb_engine`` sends unknown opcodes
   and store errors instead.
@@ -1691,10 +1686,10 @@ takes the first beat of the next batch (``pass_on``).
   leaves W_HEAD, so the arm missed at ``fth_frz_walk`` line 179 is the wait
   there, which cannot happen inside fth_frz (see M02 under Mutants).
 
-The run also missed an arm of the old ``fth_llr_load``, in which a load port
-waited for its siblings to gather. That code went with the sub-banks, and
-each load port now has two states. The new load, staging and bank logic of
-fth_llr has not been through a coverage run.
+An earlier run also missed an arm of the old ``fth_llr_load``, in which a
+load port waited for its siblings to gather. That code went with the
+sub-banks. fth_llr with its new load, staging and bank logic reaches every
+line point in this run and 180 of its 188 branch points.
 
 ``fth_rm_walk.sv`` lines 71 to 75 are not a test hole. They are arms whose
 block ends in a ``return`` on a line of its own, which the exclusion pattern

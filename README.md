@@ -122,18 +122,21 @@ clause.
 
 ## Measured results
 
+The top-level figures are those of the coverage build of `make ci` with
+seed 1.
+
 | target | requirement | measured | make target |
 |---|---|---|---|
 | dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 872 cycles (engine), 876 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
 | dispatch to result, N = 512, K = 164, idle engine joined by a second decode 2 to 402 cycles later | 900 cycles | 872 to 879 cycles | `make test-engine` (older_latency) |
-| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,811 cycles decoding while LLRs arrive, 9,568 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
+| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,793 cycles decoding while LLRs arrive, 9,513 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
 | worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,294 cycles | `make test-top_perf` (perf_mixed) |
-| instruction-supply stalls in the engine-bound run | none stated | 7.8 % of frame cycles | `make test-top_perf` (perf_supply) |
+| instruction-supply stalls in the engine-bound run | none stated | 7.9 % of frame cycles | `make test-top_perf` (perf_supply) |
 | LLR ingest at AL 1, 2, 4, 8 and 16 and in batches of mixed levels, four engines loading from the bank being filled | 1 beat per cycle | 1.000 beats per cycle | `make test-llr` |
 | LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
 | LLR ingest at the top level, levels falling and rising within a batch, engines loading | 1 beat per cycle after the first beat of a batch | 1.000 beats per cycle in all 8 batches | `make test-top_main` (ingest_levels) |
 | engine load, request to last beat, four loads of four candidates of one bank | 61 cycles, the budget that keeps dispatch to result within 900 (900 - 879 + 40) | 48 cycles at most over seeds 1 to 8 | `make test-llr` |
-| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 cycles landed, up to 1,034 while the bank fills: missed | `make test-top_load` (perf_load_contention) |
+| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 cycles landed, 880 to 882 while the bank fills, 878 to 879 with the program compiled | `make test-top_perf` (perf_load_contention) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
 | doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
@@ -206,38 +209,24 @@ last results:
   boundary is timed only before placement, because each run gives 0.75 of
   the period to its own part (`doc/design.rst`, "Layout").
 - PE regrouping while fewer than eight paths live is not built.
-- Four idle engines that take hypotheses of four AL 8 and AL 16
-  candidates of one bank while the bank is still being filled miss the 900
-  cycles from dispatch to result: 932 to 1,034 cycles with the program
-  compiled during the batch and 958 to 959 with it compiled beforehand
-  (`make test-top_load`, perf_load_contention, a known failure). With every
-  LLR landed all four take 876 cycles, since fth_srch_rec has a result
-  register per engine. In the run with the program compiled beforehand the
-  four end within one cycle of each other, so the excess comes before the
-  result port. It has not been traced (`doc/design_review.rst`, C1).
 - The engine's timing has not been run again since the older frame was
   given the macros and fth_path first (Fathom-SCL design notes, "Older
   frame first"). The younger frame's beat grant now also depends on the
   older frame's parked flag, head op and beat valid, two to three levels
   ahead of the grant multiplexer, one of them on the path from the
   instruction queue head to the slot reference counts.
-- With the older frame first, the engine-bound runs are slower: 9,568
-  cycles in perf_engine_bound (9,220 before, `make test-top_perf`) and
-  4,811 in throughput (4,510 before, `make test-top_main`), with
-  instruction-supply stalls at 7.8 % of frame cycles (3.5 % before). The
-  younger frame now waits for the older one's idle cycles on the macros,
-  and the cost has not been won back.
+- With the older frame first, the engine-bound runs are slower, although
+  far inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220
+  before, `make test-top_perf`) and 4,793 in throughput (4,510 before,
+  `make test-top_main`), with instruction-supply stalls at 7.9 % of frame
+  cycles (3.5 % before), in the coverage build with seed 1. The younger
+  frame now waits for the older one's idle cycles on the macros, and the
+  cost has not been won back. The worst mixed batch got faster (7,294
+  cycles, 7,476 before).
 - The engine load bound of `tb_llr` (61 cycles, `make test-llr`) is the
   latency budget of the top level, not a bound derived from the read
   arbitration. The worst load found is 48 cycles, in a directed case of
   writes that clash with four loads (`doc/design_review.rst`, D1).
-- The worst mixed batch (`perf_mixed`, `make test-top_perf`) takes 7,476
-  cycles after the last LLR with seed 1, 88 more than before the sub-banks.
-  It is within its 16,000. The cause is the packing of the last decodes onto
-  the engine frames, not fth_llr: every load is shorter, 50 of the 64
-  records come earlier, and over seeds 1 to 24 of the test alone the
-  sub-bank RTL is faster in 22 (Fathom-SCL design notes, "Mixed batch at
-  the top level"). The other throughput figures improved.
 - A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
   two-core machine. `make ci` now runs its parts side by side and its C++
   builds through ccache. From CPU times measured part by part on a loaded
