@@ -1767,7 +1767,7 @@ throughput test of ``make test-top_main`` takes 4,811 cycles (4,510 before).
 In perf_load_contention the streaming variant with the program already
 compiled now gives 878 and 879 cycles. Together with the result registers
 of fth_srch_rec (see "Records"), the whole case passes in the coverage build
-of ``make test-top_perf``: 876 cycles landed and 880 to 882 while the bank
+of ``make test-top_load``: 876 cycles landed and 880 to 882 while the bank
 fills. There, with seed 1, perf_engine_bound takes 9,513 cycles, throughput
 4,793 and perf_supply counts 7.9 % stall cycles. Two
 variants of the rules were tried and not kept:

@@ -227,7 +227,7 @@ error in either half behave as the notes state. The faults below were shown.
        perf_engine_bound, 9,220 before), which is listed in the README.
      - ``tb_llr`` four-loads phase, idle and while the bank fills: pass.
        ``tb_engine`` test ``older_latency``: 872 to 879 cycles.
-       ``tb_top`` test ``perf_load_contention`` (``make test-top_perf``):
+       ``tb_top`` test ``perf_load_contention`` (``make test-top_load``):
        passes, 876 to 882 cycles in all three runs.
    * - C2
      - A batch in falling level order (AL 16, then AL 1, then another

@@ -219,7 +219,7 @@ hand-made descriptors, beats and decode results.
      - latency target, design review C1
      - passes on seed 1, 876 cycles for all four landed, 880 to 882
        streaming and 878 to 879 with the program compiled (``make
-       test-top_perf``). Before the older frame was given the macros first
+       test-top_load``). Before the older frame was given the macros first
        it gave 876, 932 to 1,034 and 958 to 959, before the result registers
        of fth_srch_rec 876 to 961, up to 1,052 and up to 959, and on the RTL
        before the sub-banks 972 to 1,057, 1,039 to 1,145 and 961 to 973.
@@ -271,8 +271,8 @@ It came from the younger frames that joined each engine while the first
 four decoded (Fathom-SCL design notes, "Older frame first"). With the
 older frame first on the macros and in fth_path, the case passes in all
 three runs: 876 cycles for each landed result, 880 to 882 while the bank
-fills and 878 to 879 with the program compiled, and it now runs in
-``make test-top_perf``.
+fills and 878 to 879 with the program compiled. It runs in a group of its
+own, ``make test-top_load``, which is no longer a known failure.
 
 Before the older-frame rules and the result registers, we ran the case with
 the record write time added (seed 1, plain ``tb_top`` build). The landed run gave 876,
@@ -1568,7 +1568,8 @@ Results
 
 The figures below come from ``make test-coverage`` inside a whole
 ``.ci/run`` of today's RTL in a fresh clone on the eight-core machine, with
-other jobs beside it. All 24 test targets passed.
+other jobs beside it. All 24 test targets passed, and ``top_load``, then
+still run as a known failure, passed too. It now counts as the 25th.
 
 .. list-table::
    :header-rows: 1
@@ -1888,6 +1889,14 @@ group. The formal part failed: the encoder's header task was stopped at its
 300-second limit, because ``make formal`` in that part ran its three groups
 of proofs at once beside the builds. ``make ci`` now runs the proofs one
 task at a time and gives each task 900 seconds (``make formal`` keeps 300).
+
+The last whole run, on today's RTL in a fresh clone with an empty HOME,
+passed in 37 minutes of wall time on eight cores, with a few other builds
+beside it for part of the run (load 3 to 20). ``make ci`` itself took 2,224
+seconds: lint 1,297, elab 1,291, tests with coverage 1,765, formal 708 and
+the mutants 2,224, all started together. The run used 168 minutes of user
+and 15 of system processor time, so two cores would need about 92 minutes
+if the parts kept both busy. That figure is worked out, not measured.
 That part alone then passed on the same machine, with the search tasks at
 43, 44, 109 and 24 seconds.
 

@@ -136,7 +136,7 @@ seed 1.
 | LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
 | LLR ingest at the top level, levels falling and rising within a batch, engines loading | 1 beat per cycle after the first beat of a batch | 1.000 beats per cycle in all 8 batches | `make test-top_main` (ingest_levels) |
 | engine load, request to last beat, four loads of four candidates of one bank | 61 cycles, the budget that keeps dispatch to result within 900 (900 - 879 + 40) | 48 cycles at most over seeds 1 to 8 | `make test-llr` |
-| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 cycles landed, 880 to 882 while the bank fills, 878 to 879 with the program compiled | `make test-top_perf` (perf_load_contention) |
+| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 cycles landed, 880 to 882 while the bank fills, 878 to 879 with the program compiled | `make test-top_load` (perf_load_contention) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
 | doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
@@ -228,13 +228,10 @@ last results:
   arbitration. The worst load found is 48 cycles, in a directed case of
   writes that clash with four loads (`doc/design_review.rst`, D1).
 - A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
-  two-core machine. `make ci` now runs its parts side by side and its C++
-  builds through ccache. From CPU times measured part by part on a loaded
-  machine, a whole run needs about 220 CPU minutes, about 110 minutes on two
-  cores and 30 to 35 on eight. These are estimates: the last whole run of
-  the old arrangement took 51 minutes on eight idle cores, and no whole run
-  of the new one has been timed on an idle machine (Fathom-SCL
-  verification, "Run time in CI").
+  two-core machine. The last whole run passed in 37 minutes on eight cores
+  and used 183 minutes of processor time, so two cores would need about 92
+  minutes. That is worked out, not measured (Fathom-SCL verification, "Run
+  time in CI").
 - The replay of `net_smoke` on the `fth_top_e1` netlist (`make
   netlist-test`) fails: AWVALID, WVALID and the coded-bit TVALID are X from
   cycles 2,204, 2,205 and 2,209. The X came from flops that had no reset
