@@ -191,10 +191,49 @@ module fth_pe_prog
     end
   end
 
+  // HEAD COPIES
+  // The two entries at the head are also kept in registers, so the decode in
+  // the sequencer starts at flops and not behind the queue read multiplexer.
+  // The four entries that can reach the head are formed from the registered
+  // pointers and this cycle's writes, and the pop count only selects among
+  // them, so the beat grant stays off the read multiplexer.
+  logic                   clear;
+  logic [QUEUE_PTR_W-1:0] front_base;
+  fth_instr_t       [3:0] ahead;  // entries at front_base to front_base + 3 after this cycle
+  fth_instr_t       [1:0] front_r;
+
+  assign clear = !i_rst_n || i_start || i_stop;
+  assign front_base = clear ? '0 : head_r;
+
+  always_comb begin
+    for (int j = 0; j < 4; j++) begin
+      logic [QUEUE_PTR_W-1:0] index;
+      logic [QUEUE_PTR_W-1:0] slot;
+      index = front_base + QUEUE_PTR_W'(j);
+      ahead[j] = queue_r[index];
+      slot = tail_r;
+      for (int e = 0; e < PROG_WORD_ENTRIES; e++) begin
+        if (is_instr[e]) begin
+          if (word_pop && slot == index) ahead[j] = entry[e];
+          slot = slot + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (clear) begin
+      front_r[0] <= ahead[0];
+      front_r[1] <= ahead[1];
+    end else begin
+      front_r[0] <= ahead[pop_count];
+      front_r[1] <= ahead[pop_count+1'b1];
+    end
+  end
+
   assign o_instr_valid[0] = (queue_count_r != '0);
   assign o_instr_valid[1] = (queue_count_r > QUEUE_CNT_W'(1));
-  assign o_instr[0] = queue_r[head_r];
-  assign o_instr[1] = queue_r[head_r+1'b1];
+  assign o_instr = front_r;
 
   // STREAM CONTROL
   // fth_frz stops after the word that holds OP_END, so the stream ends as
@@ -248,6 +287,10 @@ module fth_pe_prog
   a_header_word_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       header_sent_r |-> word_valid && parsing_r);
+
+  a_front_matches_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      front_r[0] == queue_r[head_r] && front_r[1] == queue_r[head_r+1'b1]);
 
   a_word_only_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) word_push |-> streaming_r);

@@ -50,47 +50,58 @@ module fth_pe_ptr
   // A path that shares its slot with a lower live path takes a free slot.
   // Free slots are handed out in ascending order to those paths in ascending
   // order, and there are always enough because k sharers leave k - 1 free.
-  path_map_t                 alloc_old;
-  logic      [LIST_SIZE-1:0] free;
-  logic      [LIST_SIZE-1:0] keep;
-  logic      [LIST_SIZE-1:0] take;
-  path_map_t                 alloc_new;
+  // Every stage forms its allocation from its own row and the live mask, all
+  // registered, so the instruction's stage only selects the result and the
+  // row to write. This keeps the instruction decode and the beat grant off
+  // the allocation logic.
+  path_map_t  [NUM_STAGES-1:0] alloc_row;
+  count_row_t [NUM_STAGES-1:0] alloc_count;
+  logic                        stage_ok;
+  path_map_t                   alloc_new;
 
-  assign alloc_old = ptr_r[i_alloc_stage];
+  for (genvar t = 0; t < NUM_STAGES; t++) begin : g_alloc
+    logic [LIST_SIZE-1:0] free;
+    logic [LIST_SIZE-1:0] keep;
+    logic [LIST_SIZE-1:0] take;
 
-  always_comb begin
-    for (int s = 0; s < LIST_SIZE; s++) free[s] = (count_r[i_alloc_stage][s] == '0);
-  end
-
-  always_comb begin
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      keep[p] = live_r[p];
-      for (int q = 0; q < p; q++) begin
-        if (live_r[q] && alloc_old[q] == alloc_old[p]) keep[p] = 1'b0;
-      end
-      take[p] = live_r[p] & ~keep[p];
+    always_comb begin
+      for (int s = 0; s < LIST_SIZE; s++) free[s] = (count_r[t][s] == '0);
     end
-  end
 
-  always_comb begin
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      int unsigned rank;
-      int unsigned seen;
-      rank = 0;
-      for (int q = 0; q < p; q++) rank += 32'(take[q]);
-      alloc_new[p] = alloc_old[p];
-      seen = 0;
-      if (take[p]) begin
-        for (int s = 0; s < LIST_SIZE; s++) begin
-          if (free[s]) begin
-            if (seen == rank) alloc_new[p] = PATH_W'(s);
-            seen++;
+    always_comb begin
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        keep[p] = live_r[p];
+        for (int q = 0; q < p; q++) begin
+          if (live_r[q] && ptr_r[t][q] == ptr_r[t][p]) keep[p] = 1'b0;
+        end
+        take[p] = live_r[p] & ~keep[p];
+      end
+    end
+
+    always_comb begin
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        int unsigned rank;
+        int unsigned seen;
+        rank = 0;
+        for (int q = 0; q < p; q++) rank += 32'(take[q]);
+        alloc_row[t][p] = ptr_r[t][p];
+        seen = 0;
+        if (take[p]) begin
+          for (int s = 0; s < LIST_SIZE; s++) begin
+            if (free[s]) begin
+              if (seen == rank) alloc_row[t][p] = PATH_W'(s);
+              seen++;
+            end
           end
         end
       end
     end
+
+    assign alloc_count[t] = count_refs(alloc_row[t], live_r);
   end
 
+  assign stage_ok = i_alloc_stage < STAGE_W'(NUM_STAGES);
+  assign alloc_new = stage_ok ? alloc_row[i_alloc_stage] : '0;
   assign o_alloc_slot = alloc_new;
 
   // REMAP
@@ -118,8 +129,12 @@ module fth_pe_ptr
       live_r <= i_remap_live;
       for (int t = 0; t < NUM_STAGES; t++) count_r[t] <= count_refs(remap_ptr[t], i_remap_live);
     end else if (i_alloc) begin
-      ptr_r[i_alloc_stage]   <= alloc_new;
-      count_r[i_alloc_stage] <= count_refs(alloc_new, live_r);
+      for (int t = 0; t < NUM_STAGES; t++) begin
+        if (i_alloc_stage == STAGE_W'(t)) begin
+          ptr_r[t]   <= alloc_row[t];
+          count_r[t] <= alloc_count[t];
+        end
+      end
     end
   end
 
@@ -128,6 +143,10 @@ module fth_pe_ptr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  path_map_t alloc_old;
+
+  assign alloc_old = ptr_r[i_alloc_stage];
+
   for (genvar t = 0; t < NUM_STAGES; t++) begin : g_check
     count_row_t refs;
 
@@ -167,7 +186,8 @@ module fth_pe_ptr
   for (genvar p = 0; p < LIST_SIZE; p++) begin : g_path
     a_alloc_from_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_alloc && take[p] |-> free[alloc_new[p]]);
+        i_alloc && live_r[p] && alloc_new[p] != alloc_old[p] |->
+        count_r[i_alloc_stage][alloc_new[p]] == '0);
 
     for (genvar q = 0; q < p; q++) begin : g_pair
       a_no_double_allocation :
