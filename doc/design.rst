@@ -1783,8 +1783,8 @@ variants of the rules were tried and not kept:
 The engine's timing has not been run again after these rules. The younger
 frame's beat grant now also depends on the older frame's parked flag
 (sequencer state and fth_path's done, about three levels from flops), on
-the older frame's head op (about three levels from the instruction queue
-head, on the path that ends at the slot reference counts) and on the older
+the older frame's head op (decoded from the head registers of the
+instruction queue, see group H of the failing paths) and on the older
 frame's beat valid (two levels), all ahead of the grant multiplexer. In
 fth_path the done pick gains one multiplexer level before its register.
 
@@ -2129,6 +2129,14 @@ the target:
   penalty reaches fth_path later through its queue.
 - Leaf statistics are sorted in the cycle after the PE output and merged in
   the next, and the path request leaves from the merge register.
+
+The head registers and the allocation of every stage (group H of the
+failing paths) cost no cycle. ``make test-engine`` with seed 1 gives the
+same figures before and after them: 872 cycles for A = 140 at AL 8 and 16
+(N = 512, K = 164), 838 for A = 140 at AL 4 and 733 for A = 100 at AL 4 in
+``latency``, and in ``older_latency`` 872 to 879 cycles for the older frame
+(873.9 on average) and 897 to 1,262 for the younger one (1,111.7 on
+average), equal pair by pair.
 
 Regrouping the PEs while fewer than eight paths live would give 784 cycles on
 every stage and 858 on the flop stages alone in the model (``--regroup``). It
@@ -3496,7 +3504,8 @@ where it now has 16 and 3.
 
 The fth_pe and fth_top rows predate groups F and G of the failing paths
 below. fth_pe with F and G is run 4 of the engine runs there. fth_top with
-four engines has not been synthesized again.
+four engines has not been synthesized again. No run of fth_pe, fth_top or
+fth_top_e1 has group H yet.
 
 fth_top with one engine (``make synth DESIGN=fth_top_e1``, joined with the
 netlist of run 4) has 1,150,237 cells, 51 macros and 240,248 um2 (142,497
@@ -3597,8 +3606,8 @@ Failing paths
 Every unit meets setup at WC before placement. The first hierarchical run of
 fth_pe failed by -0.931 ns on 7,293 endpoints in three groups (A, B and C
 below). We changed the RTL for each of them, for two more groups (D and E)
-that the later runs exposed, and for F and G after run 3. None is fixed by a
-clock change or an exception.
+that the later runs exposed, for F and G after run 3, and for H after
+run 4. None is fixed by a clock change or an exception.
 
 =====  ====================================  ====================================  ==============
 group  path                                  RTL change                            decode latency
@@ -3625,6 +3634,11 @@ G      fail of fth_pe_seq (flush, load or    path unit request picked before the
        program error, CRC entry error,       fail checks
        early stop), request pick of
        fth_pe, fth_path metric adders
+H      ``head_r`` of ``fth_pe_prog``, queue  two head entries of the queue held    none
+       read, decode of the head and next     in registers, allocation formed for
+       instructions, beat grant, slot        every stage ahead of the stage
+       allocation of ``fth_pe_ptr``,         select
+       ``count_r``
 =====  ====================================  ====================================  ==============
 
 - D was hidden behind A in the first run. ``s1_frame_r`` selects the running
@@ -3645,13 +3659,30 @@ G      fail of fth_pe_seq (flush, load or    path unit request picked before the
   from the frames' requests before their fail checks, and the fail only
   drops it. A frame that fails in its pick cycle makes the other frame wait
   one cycle.
+- H held all 319 endpoints under 0.3 ns in run 4. The sequencer decoded
+  the head and next instructions behind the eight-way read multiplexer of
+  the queue, whose select ``head_r`` fans out to every entry bit. The child
+  stage of the head then selected the row of the pointer table and counts
+  from which the allocation and the new counts were formed, and the beat
+  grant, which itself depends on both frames' head ops, enabled the write.
+  fth_pe_prog now also keeps the two head entries in registers
+  (``front_r``). They are loaded from the four entries that can reach the
+  head after the cycle's writes, so the pop count, which comes from the beat
+  grant, drives only a last four-way select. fth_pe_ptr forms the
+  allocation and its counts for each of the nine stages from the registered
+  table, counts and live mask, and the instruction's stage only picks the
+  row to write. An assertion checks that ``front_r`` always equals the queue
+  entries at ``head_r``, so the sequencer sees the same instructions in the
+  same cycles as before.
 - C and D each add one cycle to the wait of a leaf with splits for its path
   grant, which now takes four cycles on every such leaf of the worst code
   (see the latency budget). The engine testbench measured 821 cycles before
   the five groups and 872 after them. We have not traced the RTL from before
   the fixes, so it is not known why the rise is 51 cycles and not 68.
   A, B, E, F and G cost no decode cycle, because a failing frame ends anyway and
-  the decisions already wait for fth_path.
+  the decisions already wait for fth_path. H costs none either, because
+  the head registers hold in every cycle what the queue read gave, and the
+  allocation of every stage adds no register.
 
 The four runs of fth_pe on the way, each of ``make synth DESIGN=fth_pe``,
 gave these figures.
@@ -3682,9 +3713,53 @@ The stage 7 macro path no longer shows among the worst. Every one of the 319
 endpoints under 0.3 ns in run 4 (``pre_place_margin.txt``) lies on one path
 group of both frames, from the head of the instruction queue in
 ``fth_pe_prog`` through the decode of the next instruction to the slot
-reference counts of ``fth_pe_ptr``, with 0.223 to 0.299 ns to spare. We have
-not changed it. Registering the decoded instruction ahead of the pointer
-update would split it, at a cost in decode cycles that is not yet counted.
+reference counts of ``fth_pe_ptr``, with 0.223 to 0.299 ns to spare. This
+is group H above.
+
+fth_pe has not been synthesized at full size since H was changed, so its
+slack and cell count at list size 8 are not known. Instead we timed the two
+changed modules alone at list size 8 with ``make synth DESIGN="fth_pe_ptr
+fth_pe_prog"``, once on this RTL and once on a copy of the RTL before H with
+the same two runs added. A module alone has the port budget of a whole unit
+(0.651 ns before each input and after each output), so these runs show
+where H moved logic and how much, but not the slack of the whole path
+through the sequencer and the beat arbiter. The figures by start and end
+were taken by hand with OpenSTA on the same netlists.
+
+==========================================  ============  ============
+figure at WC before placement               before H      after H
+==========================================  ============  ============
+fth_pe_ptr cells (one frame)                14,667        28,974
+fth_pe_ptr worst slack                      0.088 ns      0.368 ns
+fth_pe_ptr endpoints under 0.3 ns           207           0
+``i_alloc_stage`` to ``count_r``            0.144 ns      1.521 ns
+``i_alloc`` to ``count_r``                  1.639 ns      1.612 ns
+``count_r`` to ``count_r``                  0.720 ns      0.927 ns
+fth_pe_prog cells (one frame)               6,324         8,598
+flops to ``o_instr`` or ``o_instr_valid``   1.526 ns      1.743 ns
+``i_instr_pop`` to flops                    1.668 ns      1.624 ns
+``i_crc_ready`` to ``o_crc_valid``          1.086 ns      0.912 ns
+==========================================  ============  ============
+
+- The stage of the instruction used to reach the counts 1.81 ns after it
+  entered fth_pe_ptr, and now 0.43 ns. With 1.81 ns in fth_pe_ptr, the
+  0.223 ns of run 4 puts the stage about 0.57 ns into the cycle, behind the
+  queue read. The stage now comes straight from the head registers.
+- The worst path of fth_pe_ptr alone is now the remap from
+  ``i_remap_anc`` (0.368 ns against the unit port budget), which H did not
+  change. The new register-to-register path through the allocation of a
+  stage keeps 0.927 ns.
+- The write enable from the beat grant (``i_alloc``) is unchanged, so the
+  grant path of fth_pe_core remains. Its head op and next op now leave
+  the head registers, where the queue read took about 0.4 ns before.
+- ``i_crc_ready`` lost 0.17 ns in fth_pe_prog, because the word pop now
+  also steers the head registers. It stays well inside the budget.
+- The allocation of every stage about doubles fth_pe_ptr, which adds about
+  28,600 cells to an engine and 114,000 to fth_top with four engines.
+
+The proof-size engine (``fth_pe_proof``) was not run for H, because the
+machine had less than the 8 GB of free memory that the run needs while the
+other synthesis runs were going.
 
 Engine cells by module
 ~~~~~~~~~~~~~~~~~~~~~~

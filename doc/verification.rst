@@ -2075,6 +2075,11 @@ S2  fth_pe_seq  a beat reads through the last    a_read_own_slot,      a_read_ow
                 allocated slots                  a_read_referenced     a_read_referenced
 ==  ==========  ===============================  ====================  ====================
 
+These faults were planted in ``fth_pe_ptr`` when it formed one allocation
+for the stage of the instruction. It now forms one for every stage and
+writes the row of that stage, and the faults have not been planted again
+in the new form.
+
 A bounded check stops at its first failing step, so the sby column lists the
 properties that fail at that step in the unit harness. F1 to F5 fail the
 same groups in the frame slice. There the first failing step of F4 in the

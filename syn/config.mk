@@ -56,6 +56,9 @@ fth_pe_leaf_LIST := rtl/fth_engine.f
 fth_pe_psum_LIST := rtl/fth_engine.f
 fth_pe_wide_mem_LIST := rtl/fth_engine.f
 fth_pe_wide_mem_MACROS := fakeram7_64x256
+# Two frame modules timed alone at list size 8, for synthesis only
+fth_pe_ptr_LIST := rtl/fth_engine.f
+fth_pe_prog_LIST := rtl/fth_engine.f
 fth_crc_buf_LIST := rtl/fth_path_crc.f
 fth_frz_mask_LIST := rtl/fth_frz.f
 fth_frz_crc_LIST := rtl/fth_frz.f

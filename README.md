@@ -179,7 +179,9 @@ last results:
   memory. The engine alone met 384 MHz with 0.223 ns before placement
   (`make synth DESIGN=fth_pe`, 705,241 cells), all 319 ends under 0.3 ns
   on the path from the instruction queue head of `fth_pe_prog` to the slot
-  reference counts of `fth_pe_ptr`, which has not been changed. fth_top with
+  reference counts of `fth_pe_ptr`. That path has since been split (group H
+  of the failing paths) and the engine has not been synthesized at full
+  size again, so its new slack and cell count are not known. fth_top with
   one engine (`make synth DESIGN=fth_top_e1`, 1,151,845 cells, before the
   LLR sub-banks) met it with 0.163 ns, on the APB read from `i_paddr` to
   `o_prdata`, which had 0.274 ns in the run before; the cause of the
@@ -213,8 +215,8 @@ last results:
   given the macros and fth_path first (Fathom-SCL design notes, "Older
   frame first"). The younger frame's beat grant now also depends on the
   older frame's parked flag, head op and beat valid, two to three levels
-  ahead of the grant multiplexer, one of them on the path from the
-  instruction queue head to the slot reference counts.
+  ahead of the grant multiplexer. The head op now comes from the head
+  registers of the instruction queue.
 - With the older frame first, the engine-bound runs are slower, although
   far inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220
   before, `make test-top_perf`) and 4,793 in throughput (4,510 before,
