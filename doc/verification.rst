@@ -2075,10 +2075,16 @@ S2  fth_pe_seq  a beat reads through the last    a_read_own_slot,      a_read_ow
                 allocated slots                  a_read_referenced     a_read_referenced
 ==  ==========  ===============================  ====================  ====================
 
-These faults were planted in ``fth_pe_ptr`` when it formed one allocation
-for the stage of the instruction. It now forms one for every stage and
-writes the row of that stage, and the faults have not been planted again
-in the new form.
+These faults were first planted in ``fth_pe_ptr`` when it formed one
+allocation for the stage of the instruction. It now forms one for every
+stage and writes the row of that stage. We planted F1 to F5 again in that
+form, in the unit harness only, with the task settings of ``make formal``.
+F1, F2 and F3 fail the owner and free groups, each with the properties of
+the table above, and F5 fails ``a_count_exact`` in all four groups. F4 ends
+undecided at the proof depth of 4, which ``make formal`` also reports as a
+failure, and a bounded check of 12 steps fails it at step 4 with
+``a_count_exact`` and ``a_write_owned``. The frame slice and the
+simulation columns were not run again for the new form.
 
 A bounded check stops at its first failing step, so the sby column lists the
 properties that fail at that step in the unit harness. F1 to F5 fail the
