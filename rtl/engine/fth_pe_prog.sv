@@ -192,15 +192,13 @@ module fth_pe_prog
   end
 
   // HEAD COPIES
-  // The two entries at the head are also kept in registers, so the decode in
-  // the sequencer starts at flops and not behind the queue read multiplexer.
-  // The four entries that can reach the head are formed from the registered
-  // pointers and this cycle's writes, and the pop count only selects among
-  // them, so the beat grant stays off the read multiplexer.
-  logic                   clear;
-  logic [QUEUE_PTR_W-1:0] front_base;
-  fth_instr_t       [3:0] ahead;  // entries at front_base to front_base + 3 after this cycle
-  fth_instr_t       [1:0] front_r;
+  // The two head entries are kept in registers, so the sequencer decodes from
+  // flops. The pop count, which follows the beat grant, only picks among the
+  // four entries that can reach the head.
+  logic                         clear;
+  logic       [QUEUE_PTR_W-1:0] front_base;
+  fth_instr_t [            3:0] ahead;  // entries at front_base to front_base + 3 after this cycle
+  fth_instr_t [            1:0] front_r;
 
   assign clear = !i_rst_n || i_start || i_stop;
   assign front_base = clear ? '0 : head_r;

@@ -50,10 +50,8 @@ module fth_pe_ptr
   // A path that shares its slot with a lower live path takes a free slot.
   // Free slots are handed out in ascending order to those paths in ascending
   // order, and there are always enough because k sharers leave k - 1 free.
-  // Every stage forms its allocation from its own row and the live mask, all
-  // registered, so the instruction's stage only selects the result and the
-  // row to write. This keeps the instruction decode and the beat grant off
-  // the allocation logic.
+  // Every stage forms its allocation from its own registered row, so the
+  // instruction's stage only picks the row to write and stays off this logic.
   path_map_t  [NUM_STAGES-1:0] alloc_row;
   count_row_t [NUM_STAGES-1:0] alloc_count;
   logic                        stage_ok;
