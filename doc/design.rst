@@ -3742,9 +3742,9 @@ flops to ``o_instr`` or ``o_instr_valid``   1.526 ns      1.743 ns
 ==========================================  ============  ============
 
 - The stage of the instruction used to reach the counts 1.81 ns after it
-  entered fth_pe_ptr, and now 0.43 ns. With 1.81 ns in fth_pe_ptr, the
-  0.223 ns of run 4 puts the stage about 0.57 ns into the cycle, behind the
-  queue read. The stage now comes straight from the head registers.
+  entered fth_pe_ptr, and now 0.43 ns. If the worst path of run 4 ran
+  through the stage, its 0.223 ns put the stage about 0.57 ns into the
+  cycle, behind the queue read. The stage now comes straight from the head registers.
 - The worst path of fth_pe_ptr alone is now the remap from
   ``i_remap_anc`` (0.368 ns against the unit port budget), which H did not
   change. The new register-to-register path through the allocation of a

@@ -179,9 +179,11 @@ last results:
   memory. The engine alone met 384 MHz with 0.223 ns before placement
   (`make synth DESIGN=fth_pe`, 705,241 cells), all 319 ends under 0.3 ns
   on the path from the instruction queue head of `fth_pe_prog` to the slot
-  reference counts of `fth_pe_ptr`. That path has since been split (group H
-  of the failing paths) and the engine has not been synthesized at full
-  size again, so its new slack and cell count are not known. fth_top with
+  reference counts of `fth_pe_ptr`. That path has since been split with no
+  cycle of latency (Fathom-SCL design notes, "Failing paths", group H), at
+  about 28,600 more cells an engine by runs of the two changed modules
+  alone. The engine has not been synthesized at full size again, so its new
+  slack and cell count are not known. fth_top with
   one engine (`make synth DESIGN=fth_top_e1`, 1,151,845 cells, before the
   LLR sub-banks) met it with 0.163 ns, on the APB read from `i_paddr` to
   `o_prdata`, which had 0.274 ns in the run before; the cause of the
