@@ -155,6 +155,10 @@ module fth_csr
   logic           [ APB_ADDR_W-1:0]                  addr;
   access_e                                           acc_type;
   logic           [ APB_DATA_W-1:0]                  read_word;
+  logic           [ APB_DATA_W-1:0]                  reset_word;
+  logic                                              capture;
+  logic           [ APB_DATA_W-1:0]                  prdata_r;
+  logic                                              pslverr_r;
   logic           [ APB_DATA_W-1:0]                  byte_mask;
   logic           [ APB_DATA_W-1:0]                  merged;
   logic                                              unused_apb;
@@ -287,12 +291,44 @@ module fth_csr
     end
   end
 
+  // RESET VALUES
+  // An access whose setup phase is sampled in reset completes in the first
+  // cycle after it, so the read takes the value the register gets from reset.
+  always_comb begin
+    reset_word = '0;
+    case (addr)
+      ADDR_ID: reset_word = ID_VALUE;
+      ADDR_VERSION: reset_word = VERSION_VALUE;
+      ADDR_STATUS, ADDR_ENGINE_STATE: reset_word = read_word;
+      ADDR_ENGINE_EN: reset_word = 32'(ENGINE_EN_RESET);
+      ADDR_RESTART_CFG: reset_word = {8'd0, GOOD_CLEAR_RESET, 8'd0, RESTART_LIMIT_RESET};
+      ADDR_WDOG_CFG: reset_word = {8'd0, WDOG_SCALE_RESET, WDOG_BASE_RESET};
+      ADDR_COAL_COUNT: reset_word = 32'(COAL_COUNT_RESET);
+      default: ;
+    endcase
+    for (int t = 0; t < NUM_AL; t++) begin
+      if (addr == ADDR_THR + APB_ADDR_W'(4 * t)) reset_word = 32'(THR_RESET);
+    end
+  end
+
   // APB RESPONSE
-  // PREADY follows the reset input, so an access completes in its first
-  // access phase from the first cycle after reset.
+  // PRDATA and PSLVERR come from flops loaded at every edge that a selected
+  // transfer does not complete at, which is the setup edge and any edge of an
+  // access phase held in reset. PADDR is stable from setup to completion, so
+  // the access phase needs no wait state. PREADY follows the reset input, so
+  // an access completes in its first access phase from the first cycle after
+  // reset. That path is a feedthrough with no logic.
+  assign capture = i_psel & ~access;
+
+  always_ff @(posedge i_clk) begin
+    pslverr_r <= capture & ((acc_type == ACC_NONE) | (i_pwrite & (acc_type == ACC_RO)));
+    if (capture && !i_pwrite && acc_type != ACC_WO) prdata_r <= i_rst_n ? read_word : reset_word;
+    else prdata_r <= '0;
+  end
+
   assign o_pready  = i_rst_n;
-  assign o_pslverr = access & ((acc_type == ACC_NONE) | (i_pwrite & (acc_type == ACC_RO)));
-  assign o_prdata  = (access && !i_pwrite && acc_type != ACC_WO) ? read_word : '0;
+  assign o_pslverr = pslverr_r;
+  assign o_prdata  = prdata_r;
 
   // WRITE STROBES PER REGISTER
   logic write_rw;
@@ -545,7 +581,11 @@ module fth_csr
   assert property (@(posedge i_clk) !i_rst_n |-> !o_pready && !o_irq);
 
   a_pslverr_in_access :
-  assert property (@(posedge i_clk) o_pslverr |-> i_psel && i_penable);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> i_psel && i_penable);
+
+  a_prdata_in_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_prdata != '0 |-> i_psel && i_penable && !i_pwrite);
 
   a_abort_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) srch_abort_r |=> !srch_abort_r);

@@ -38,6 +38,7 @@ module fth_csr_log
   logic                         hold_r;
   fth_status_t                  hold_status_r;
   fth_log_entry_t               head_r;
+  fth_log_entry_t               head_now;
   logic           [ PORT_W-1:0] rr_ptr_r;
 
   logic                         pop;
@@ -159,10 +160,15 @@ module fth_csr_log
     else if (ram_rvalid) head_r <= ram_rdata;
   end
 
+  // The APB read samples the head a cycle before its access phase. For a
+  // read right after a pop, head_r is still the popped entry in that cycle,
+  // so the RAM data on its way to head_r is taken instead.
+  assign head_now = ram_rvalid ? ram_rdata : head_r;
+
   // OUTPUTS
   assign o_count     = count_r;
   assign o_hold_busy = hold_r;
-  assign o_head      = (count_r != '0) ? head_r : '0;
+  assign o_head      = (count_r != '0) ? head_now : '0;
   assign o_push      = push;
 
   // ASSERTIONS

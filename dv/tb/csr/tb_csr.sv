@@ -269,6 +269,34 @@ module tb_csr;
     task automatic read(input bit [11:0] addr, output bit [31:0] data, output bit slverr);
       access (1'b0, addr, 32'($urandom), 4'hF, data, slverr);
     endtask
+
+    // A write whose access phase is followed at once by the setup phase of a read
+    task automatic write_read(input bit [11:0] write_addr, input bit [31:0] wdata,
+                              input bit [11:0] read_addr, output bit [31:0] rdata,
+                              output bit slverr);
+      @(negedge vif.clk);
+      vif.psel    = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite  = 1'b1;
+      vif.paddr   = write_addr;
+      vif.pwdata  = wdata;
+      vif.pstrb   = 4'hF;
+      vif.pprot   = 3'($urandom);
+      @(negedge vif.clk);
+      vif.penable = 1'b1;
+      #0.1;
+      while (!vif.pready) begin
+        @(negedge vif.clk);
+        #0.1;
+      end
+      @(negedge vif.clk);
+      vif.penable = 1'b0;
+      vif.pwrite  = 1'b0;
+      vif.paddr   = read_addr;
+      vif.pwdata  = $urandom;
+      vif.pstrb   = 4'd0;
+      access (1'b0, read_addr, 32'($urandom), 4'hF, rdata, slverr, 1'b1);
+    endtask
   endclass
 
   apb_driver apb_drv;
@@ -853,10 +881,17 @@ module tb_csr;
     expect_reg(12'h140, 32'd16, "ERRLOG_STAT after the held status moved");
     wr(12'h158, 32'h0);
     expect_reg(12'h140, 32'd16, "POP written as 0 popped");
+    // each pop is followed at once by a read of the new head
     for (int n = 0; n < 15; n++) begin
+      bit [31:0] next_word;
+      bit        slverr;
       expect_head(expected_log[0], '0, $sformatf("entry %0d", n + 1));
-      wr(12'h158, 32'h1);
       void'(expected_log.pop_front());
+      next_word = (expected_log.size() != 0) ? 32'(expected_log[0]) : 32'(status_word);
+      apb_drv.write_read(12'h158, 32'h1, 12'h144, data, slverr);
+      check(!slverr && data == next_word, $sformatf(
+            "ERRLOG_DATA0 read straight after pop %0d: 0x%08h, expected 0x%08h", n + 1, data,
+            next_word));
     end
     expect_head(status_word, held, "held status entry");
     wr(12'h158, 32'h1);
@@ -893,6 +928,18 @@ module tb_csr;
     apb_drv.idle();
     apply_reset(3);
     release_with_access(12'h014, 32'hF);
+    test_reset_values();
+
+    // Reset sampled at one edge only, which is also the setup edge of a read
+    wr(12'h014, 32'h3);
+    wr(12'h0E8, 32'h9);
+    @(negedge clk);
+    rst_n = 1'b0;
+    release_with_access(12'h014, 32'hF);
+    wr(12'h0E8, 32'h9);
+    @(negedge clk);
+    rst_n = 1'b0;
+    release_with_access(12'h0E8, 32'h1);
     test_reset_values();
   endtask
 
