@@ -1323,12 +1323,39 @@ fth_csr_log    error log FIFO, holding register, arbitration of log sources
 APB
 ~~~
 
-An access is decoded in its access phase. PRDATA and PSLVERR are
-combinational from PADDR and PWRITE, and PREADY is the reset input, so every
-access completes in its first access phase from the first cycle after reset.
-This holds even when the setup phase was the last reset cycle. A write takes
-effect at the end of its access phase. PRDATA is zero for writes, for
-write-only registers and for unmapped addresses.
+A read is decoded in its setup phase. APB holds PADDR and PWRITE from the
+setup phase to the end of the access, so the read word and the error
+response are selected there and loaded into flops at the setup edge. PRDATA
+and PSLVERR come straight from these flops in the access phase, and no input
+port reaches them through logic. A read path from PADDR to PRDATA would get
+half the period once both port delays are taken, and it was the worst
+non-engine path of fth_top before placement (see Synthesis). PREADY is the reset input, so every access still
+completes in its first access phase from the first cycle after reset. That
+path has no logic, and the pre-placement timing leaves out the reset input.
+
+A write is decoded in its access phase and takes effect at the edge that
+ends it. PRDATA is zero for writes, for write-only registers and for
+unmapped addresses, and between transfers.
+
+A read returns the value a register had in the setup phase, one cycle before
+its access phase. No register of the map changes on a read, so an event that
+lands in the access phase is never lost and shows in the next read. A write
+changes its register at the edge that ends its access phase, and the setup
+edge of the next transfer comes at least one cycle later, so a read after a
+write sees it. Two cases need more:
+
+- The log head lags a pop by one cycle more than the count (see the error
+  log below), so the read takes the RAM data on its way to the head register
+  in that cycle.
+- An access whose setup phase is sampled in reset completes in the first
+  cycle after it. If that edge is the only one with reset low, the registers
+  still hold their old values in the setup phase, so the read takes the reset
+  value of every register instead. STATUS and ENGINE_STATE are inputs and
+  read as they are.
+
+The flops are loaded at every edge at which a selected transfer does not
+complete, so an access phase held by reset is loaded again with the same
+address.
 
 Byte strobes are merged into the current value of an RW register. W1C bits,
 CMD and ERRLOG_POP act on PWDATA whatever the strobes, because
@@ -1451,9 +1478,11 @@ status, a new failed status, and then the error ports in turn.
   ``o_log_hold_busy`` stays high until a pop makes room. The held status
   moves in at the edge of that pop. A failed status must not be offered
   while ``o_log_hold_busy`` is high, and a held status is not a drop.
-- A pop of an empty log has no effect. After a pop the next head is read
-  from the RAM and reaches ERRLOG_DATA two cycles later, which is before the
-  next APB access phase can start.
+- A pop of an empty log has no effect. After a pop the count drops at once,
+  and the next head is read from the RAM and reaches the head register one
+  cycle later. The setup phase of the next APB read falls in that cycle, so
+  ERRLOG_DATA takes the RAM output while it is valid and the head register
+  otherwise.
 
 fth_dma
 -------
@@ -1641,7 +1670,7 @@ register table and memory formats of ``interface.rst``.
 test       checks
 =========  ===================================================================
 tb_csr     PREADY and o_irq low in reset; reads whose access phase is the
-           first cycle after reset; reset value and access type of every
+           first cycle after reset, also after a reset of one edge; reset value and access type of every
            register; RW fields with random strobes; PSLVERR and no effect on
            every unmapped word and every read-only register; CMD pulses;
            configuration outputs and state inputs; ring wrap, phase and
