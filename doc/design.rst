@@ -3541,6 +3541,21 @@ fth_top_e1 1,151,845 cells and 0.163 ns, its worst path now the APB read
 from ``i_paddr[10]`` to ``o_prdata[2]``. We did not look into why that path
 lost 0.11 ns.
 
+PRDATA and PSLVERR of fth_csr were then moved onto flops (see APB under
+fth_csr). ``make synth DESIGN=fth_csr`` on the sources before and after that
+change alone gave these figures. fth_top has not been synthesized with it.
+
+==========  =======  ==========  =========  ===================================
+fth_csr     cells    area (um2)  WC slack   worst path (cells of logic)
+==========  =======  ==========  =========  ===================================
+before      25,193   3,431       0.478 ns   i_paddr[10] to o_prdata[1] (18)
+after       25,131   3,463       0.878 ns   i_paddr[2] to o_log_ready[2] (9)
+==========  =======  ==========  =========  ===================================
+
+The new worst path is an ERRLOG_POP write, which frees a log slot in the
+same cycle and so reaches the grant of the error ports. No endpoint of
+either run has less than 0.3 ns.
+
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
                                                     ends

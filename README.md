@@ -183,7 +183,9 @@ last results:
   one engine (`make synth DESIGN=fth_top_e1`, 1,151,845 cells, before the
   LLR sub-banks) met it with 0.163 ns, on the APB read from `i_paddr` to
   `o_prdata`, which had 0.274 ns in the run before; the cause of the
-  difference was not looked into. The beat arbiter of `fth_pe_core` and the
+  difference was not looked into. PRDATA and PSLVERR of fth_csr now come
+  from flops loaded at the setup edge, and fth_top has not been synthesized
+  with that change. The beat arbiter of `fth_pe_core` and the
   split issue of `fth_path` have changed since those runs (the older frame
   first), and their timing has not been run again.
 - Layout (`make pnr`) is unfinished after two rounds of runs. Only fth_ras
