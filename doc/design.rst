@@ -1329,9 +1329,10 @@ response are selected there and loaded into flops at the setup edge. PRDATA
 and PSLVERR come straight from these flops in the access phase, and no input
 port reaches them through logic. A read path from PADDR to PRDATA would get
 half the period once both port delays are taken, and it was the worst
-non-engine path of fth_top before placement (see Synthesis). PREADY is the reset input, so every access still
-completes in its first access phase from the first cycle after reset. That
-path has no logic, and the pre-placement timing leaves out the reset input.
+non-engine path of fth_top before placement (see Synthesis). PREADY is the
+reset input, so every access still completes in its first access phase from
+the first cycle after reset. That path has no logic, and the pre-placement
+timing leaves out the reset input.
 
 A write is decoded in its access phase and takes effect at the edge that
 ends it. PRDATA is zero for writes, for write-only registers and for
