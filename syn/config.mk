@@ -54,9 +54,39 @@ fth_crc_proof_TOP := fth_crc
 fth_crc_proof_DEFINES := -D FTH_PROOF_SIZE
 fth_pe_leaf_LIST := rtl/fth_engine.f
 fth_pe_psum_LIST := rtl/fth_engine.f
+# Engine modules at list size 8 that no other run holds
+fth_pe_prog_LIST := rtl/fth_engine.f
+fth_pe_ptr_LIST := rtl/fth_engine.f
+fth_pe_seq_LIST := rtl/fth_engine.f
+fth_pe_bits_LIST := rtl/fth_engine.f
+fth_pe_bits_MACROS := fakeram7_64x256
+fth_pe_decide_LIST := rtl/fth_engine.f
+fth_pe_array_LIST := rtl/fth_engine.f
+fth_pe_ports_LIST := rtl/fth_engine.f
+fth_pe_restart_LIST := rtl/fth_engine.f
+# One frame and the shared pipeline at the proof size, in place of the
+# whole proof-size engine
+fth_pe_frame_proof_LIST := rtl/fth_engine.f
+fth_pe_frame_proof_TOP := fth_pe_frame
+fth_pe_frame_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_pe_frame_proof_MACROS := fakeram7_64x256
+fth_pe_core_proof_LIST := rtl/fth_engine.f
+fth_pe_core_proof_TOP := fth_pe_core
+fth_pe_core_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_pe_core_proof_MACROS := fakeram7_64x256
 fth_pe_wide_mem_LIST := rtl/fth_engine.f
 fth_pe_wide_mem_MACROS := fakeram7_64x256
 fth_crc_buf_LIST := rtl/fth_path_crc.f
+fth_llr_ingest_LIST := rtl/fth_llr.f
+fth_llr_stage_LIST := rtl/fth_llr.f
+fth_llr_stage_MACROS := fakeregfile_32x46
+fth_llr_load_LIST := rtl/fth_llr.f
+# One of the sixteen LLR sub-banks, the RAM wrapper at the parameters that
+# fth_llr gives it. The macro name reaches slang as a string literal.
+fth_llr_bank_LIST := rtl/fth_llr.f
+fth_llr_bank_TOP := fth_ram_sp
+fth_llr_bank_PARAMS := WORDS 256 DATA_W 128 MACRO {"fakeram7_256x256"}
+fth_llr_bank_MACROS := fakeram7_256x256
 fth_frz_mask_LIST := rtl/fth_frz.f
 fth_frz_crc_LIST := rtl/fth_frz.f
 fth_frz_walk_LIST := rtl/fth_frz.f
