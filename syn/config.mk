@@ -42,19 +42,15 @@ fth_top_e1_PARTS := fth_pe
 fth_top_e1_CORNERS := WC
 
 # REDUCED RUNS
-# A unit past 40,000 cells is laid out at the proof size of fth_pkg (list
-# size 4, N = 16) or by its submodules, each a run of its own. A run names
-# its top module when that differs from the run name.
-fth_pe_proof_LIST := rtl/fth_engine.f
-fth_pe_proof_TOP := fth_pe
-fth_pe_proof_DEFINES := -D FTH_PROOF_SIZE
-fth_pe_proof_MACROS := fakeram7_64x256
+# A unit past 40,000 cells is laid out by its submodules, each a run of its
+# own, and a submodule still past that size at the proof size of fth_pkg
+# (list size 4, N = 16) or at a smaller parameter. A run names its top
+# module when that differs from the run name.
 fth_crc_proof_LIST := rtl/fth_path_crc.f
 fth_crc_proof_TOP := fth_crc
 fth_crc_proof_DEFINES := -D FTH_PROOF_SIZE
 fth_pe_leaf_LIST := rtl/fth_engine.f
-fth_pe_psum_LIST := rtl/fth_engine.f
-# Engine modules at list size 8 that no other run holds
+# Engine modules at list size 8
 fth_pe_prog_LIST := rtl/fth_engine.f
 fth_pe_ptr_LIST := rtl/fth_engine.f
 fth_pe_seq_LIST := rtl/fth_engine.f
@@ -80,7 +76,10 @@ fth_crc_buf_LIST := rtl/fth_path_crc.f
 fth_llr_ingest_LIST := rtl/fth_llr.f
 fth_llr_stage_LIST := rtl/fth_llr.f
 fth_llr_stage_MACROS := fakeregfile_32x46
-fth_llr_load_LIST := rtl/fth_llr.f
+# The load ports with a window of four words in place of eight
+fth_llr_load_window4_LIST := rtl/fth_llr.f
+fth_llr_load_window4_TOP := fth_llr_load
+fth_llr_load_window4_PARAMS := WINDOW 4
 # One of the sixteen LLR sub-banks, the RAM wrapper at the parameters that
 # fth_llr gives it. The macro name reaches slang as a string literal.
 fth_llr_bank_LIST := rtl/fth_llr.f
@@ -109,6 +108,15 @@ fth_rm_pack_LIST := rtl/fth_rm.f
 fth_rm_fbuf_LIST := rtl/fth_rm.f
 fth_rm_fbuf_MACROS := fakeram7_64x256
 fth_rm_drain_LIST := rtl/fth_rm.f
+
+# SYNTHESIS ONLY
+# Past the size of a layout run, so these are taken by make synth alone.
+fth_pe_proof_LIST := rtl/fth_engine.f
+fth_pe_proof_TOP := fth_pe
+fth_pe_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_pe_proof_MACROS := fakeram7_64x256
+fth_pe_psum_LIST := rtl/fth_engine.f
+fth_llr_load_LIST := rtl/fth_llr.f
 
 ifeq ($(strip $($(DESIGN)_LIST)),)
   $(error DESIGN must name a unit of syn/config.mk, got '$(DESIGN)')
