@@ -69,7 +69,6 @@ fth_pe_frame_proof_MACROS := fakeram7_64x256
 fth_pe_core_proof_LIST := rtl/fth_engine.f
 fth_pe_core_proof_TOP := fth_pe_core
 fth_pe_core_proof_DEFINES := -D FTH_PROOF_SIZE
-fth_pe_core_proof_MACROS := fakeram7_64x256
 fth_pe_wide_mem_LIST := rtl/fth_engine.f
 fth_pe_wide_mem_MACROS := fakeram7_64x256
 fth_crc_buf_LIST := rtl/fth_path_crc.f
