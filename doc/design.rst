@@ -3782,91 +3782,191 @@ Runs
 
 fth_top holds 3.3 million cells, far more than one run can hold in memory
 and time, so the block is laid out unit by unit. A unit of up to about
-40,000 cells is a run of its own. A larger unit is laid out at the proof
-size of ``fth_pkg`` (list size 4, N = 16) where it has one, and by its
-submodules, each a run with the SDC of a whole unit. fth_dma, at
-40,685 cells, is taken whole. The engine's worst paths are taken at list
-size 8 in runs of their own modules: the metric update and split loop in
-``fth_path``, the leaf statistics and eight-key sort in ``fth_pe_leaf``, the
-partial sums of one frame in ``fth_pe_psum``, and the stage 7 and 8 macros
-with their SECDED decoders in ``fth_pe_wide_mem``.
+40,000 cells is a run of its own. A larger unit is laid out by its
+submodules, each a run with the SDC of a whole unit, and at a reduced size
+where a submodule is still too large. The reduced sizes are the proof size
+of ``fth_pkg`` (list size 4, N = 16) and, for the load ports of fth_llr, a
+smaller window (``WINDOW``). fth_dma, at 40,685 cells, is taken whole. The
+engine's worst paths are taken at list size 8 in runs of their own modules:
+the metric update and split loop in ``fth_path``, the leaf statistics and
+eight-key sort in ``fth_pe_leaf``, the stage 7 and 8 macros with their
+SECDED decoders in ``fth_pe_wide_mem``, and the program queue, pointer
+table, sequencer and bit memory of a frame with the smaller modules of the
+engine, each in a run of its own.
 
-================  ===========================  ==============================
-run               stands for                   leaves out
-================  ===========================  ==============================
-fth_ras           fth_ras                      nothing
-fth_csr           fth_csr                      nothing
-fth_llr           fth_llr, 19 macros           nothing, but see below
-fth_dma           fth_dma                      nothing
-fth_path          fth_path, list size 8        nothing of fth_path
-fth_pe_leaf       fth_pe_leaf, list size 8     the rest of the engine
-fth_pe_psum       one frame's partial sums,    the other frame, the rest of
-                  list size 8                  the engine
-fth_pe_wide_mem   stage 7 and 8 banks and      the rest of the engine
-                  SECDED, list size 8
-fth_pe_proof      fth_pe at list size 4,       list size 8, codes past
-                  N = 16                       N = 16, the stage 7 and 8
-                                               macros
-fth_crc_proof     fth_crc at list size 4       list size 8, CRC24
-fth_crc_buf       the CRC entry buffer of one  the other frame's buffer and
-                  frame, list size 8           the rest of fth_crc at list
-                                               size 8
-fth_frz_mask,     the four submodules of       the requests, arbitration,
-fth_frz_crc,      fth_frz                      slot key table and reference
-fth_frz_walk,                                  counts of fth_frz itself
+=====================  ===========================  ==============================
+run                    stands for                   leaves out
+=====================  ===========================  ==============================
+fth_ras                fth_ras                      nothing
+fth_csr                fth_csr                      nothing
+fth_dma                fth_dma                      nothing
+fth_llr_ingest         ingest of fth_llr            the rest of fth_llr
+fth_llr_stage          staging accumulator of       the rest of fth_llr
+                       fth_llr, 3 register files
+fth_llr_load_window4   the four load ports of       the other four words of each
+                       fth_llr with a window of     window, the rest of fth_llr
+                       four words
+fth_llr_bank           one LLR sub-bank, its macro  the other 15 sub-banks
+                       and SECDED                   (copies), the rest of fth_llr
+fth_path               fth_path, list size 8        nothing of fth_path
+fth_pe_leaf            fth_pe_leaf, list size 8     the rest of the engine
+fth_pe_wide_mem        stage 7 and 8 banks and      the rest of the engine
+                       SECDED, list size 8
+fth_pe_prog,           these modules of one         the other frame (a copy), the
+fth_pe_ptr,            frame, list size 8           stage 0 to 6 LLR flops and
+fth_pe_seq,                                         partial sums of the frame, the
+fth_pe_bits                                         rest of the engine
+fth_pe_decide,         these modules of the         the rest of the engine
+fth_pe_array,          engine, list size 8
+fth_pe_ports,
+fth_pe_restart
+fth_pe_frame_proof     one frame at list size 4,    list size 8, codes past
+                       N = 16                       N = 16, the other frame, the
+                                                    rest of the engine
+fth_pe_core_proof      fth_pe_core at list size 4,  list size 8, codes past
+                       N = 16                       N = 16, the stage 7 and 8
+                                                    macros, the rest of the engine
+fth_crc_proof          fth_crc at list size 4       list size 8, CRC24
+fth_crc_buf            the CRC entry buffer of one  the other frame's buffer and
+                       frame, list size 8           the rest of fth_crc at list
+                                                    size 8
+fth_frz_mask,          the four submodules of       the requests, arbitration,
+fth_frz_crc,           fth_frz                      slot key table and reference
+fth_frz_walk,                                       counts of fth_frz itself
 fth_frz_store
-fth_srch_accept,  the submodules of fth_srch,  the second batch slot (a copy
-fth_srch_slot,    one batch slot               of the first) and the logic of
-fth_srch_rank,                                 fth_srch itself
+fth_srch_accept,       the submodules of fth_srch,  the second batch slot (a copy
+fth_srch_slot,         one batch slot               of the first) and the logic of
+fth_srch_rank,                                      fth_srch itself
 fth_srch_disp,
 fth_srch_rec,
 fth_srch_sum
-fth_enc_crc,      the submodules of fth_enc    the two RAMs and the logic of
-fth_enc_ins,                                   fth_enc itself
+fth_enc_crc,           the submodules of fth_enc    the two RAMs and the logic of
+fth_enc_ins,                                        fth_enc itself
 fth_enc_xform
-fth_rm_prep,      the submodules of fth_rm     the job FIFOs and the logic of
-fth_rm_cw_store,                               fth_rm itself
+fth_rm_prep,           the submodules of fth_rm     the job FIFOs and the logic of
+fth_rm_cw_store,                                    fth_rm itself
 fth_rm_walk,
 fth_rm_select,
 fth_rm_pack,
 fth_rm_fbuf,
 fth_rm_drain
-================  ===========================  ==============================
+=====================  ===========================  ==============================
 
-fth_llr grew to 80,897 cells with its eight sub-banks a bank and the load
-windows (``fth_llr``, Synthesis), so it is now past the size of a run and
-needs submodule runs, which are not configured yet. Its one run of the old
-structure never finished.
+The fth_llr runs, with the bank run counted sixteen times, cover the unit
+except its own logic: the input register (``fth_llr_skid``), the write
+select and address multiplexers of the sub-banks, and the ECC counters.
+That logic has no layout run and is timed only in the synthesis of the
+whole unit.
 
-The engine's stage 0 to 6 LLR flops (``fth_pe_llr_mem``, about 90,000 cells
-a frame), the own logic of ``fth_pe_core`` and the sequencing modules of a
-frame have no run at list size 8, only the proof-size run.
+Three configurations are past the size of a run and are kept for ``make
+synth`` alone.
 
-Four of the reduced runs were synthesized on their own (``make synth
-DESIGN="fth_pe_wide_mem fth_pe_leaf fth_pe_proof fth_crc_buf"``, before
-placement, with the port budget below).
+- ``fth_llr_load`` at the shipped window of eight words has 59,157 cells.
+  Its parameters are the port count, the window and the words entered per
+  cycle, and fewer ports would shorten the chain of read choices that sets
+  its worst path. With a
+  window of four (``fth_llr_load_window4``, 41,882 cells, taken whole like
+  fth_dma) the four ports and their chain are kept, but each choice looks
+  at four words instead of eight, and its worst path has 34 cells of logic
+  where the full window has 41. The deepest read choice is therefore timed
+  only before placement.
+- ``fth_pe_psum`` has 87,144 cells for one frame. It has no parameter and
+  no submodule, and the proof size keeps four paths and stages 0 to 3 only,
+  so no configuration holds the partial sums at list size 8 without an RTL
+  change. Its worst path is a select of 0.57 ns from ``i_beat_chunk`` to
+  ``o_beta``, so the difficulty is size and not depth. Moving the block of
+  one stage into a module of its own, with the stage as a parameter, would
+  let the largest stages be runs at list size 8. We have not made that
+  change.
+- ``fth_pe_proof`` (95,053 cells) is replaced in layout by one frame
+  (``fth_pe_frame_proof``) and the shared pipeline (``fth_pe_core_proof``)
+  at the same size, with ``fth_crc_proof``. The logic of fth_pe itself (the
+  frame selects, the path request pick and the result multiplexers) is in
+  none of these runs, so it is timed only before placement.
 
-===============  ======  ======  ===========  =========  ===================================
-run              cells   macros  area (um2)   WC slack   worst path (cells of logic)
-===============  ======  ======  ===========  =========  ===================================
-fth_pe_wide_mem  17,449  16      27,083       +1.038 ns  a stage 7 macro read to
-                                 (2,185 in               ``o_err_uncorr`` (14)
-                                 cells)
-fth_pe_leaf      56,809  0       7,080        +0.353 ns  ``s1_frame_r`` to ``o_busy[0]``
-                                                         (31)
-fth_pe_proof     95,053  4       18,010       +0.625 ns  ``i_flush_slot`` to a path metric
-                                 (11,786 in              of ``u_path`` (29)
-                                 cells)
-fth_crc_buf      18,449  0       2,159        +1.216 ns  ``i_push_valid[0]`` to ``entry_r``
-                                                         (14)
-===============  ======  ======  ===========  =========  ===================================
+At list size 8 the engine's stage 0 to 6 LLR flops (``fth_pe_llr_mem``,
+about 90,000 cells a frame), its partial sums and the own logic of
+``fth_pe_core`` and of ``fth_crc`` (56,039 and 44,795 cells in "Engine
+cells by module") have no layout run. They are laid out at the proof size
+only.
 
-fth_pe_leaf is past 40,000 cells and has no submodule to split it by (its
-one submodule is a FIFO), but a run of about 60,000 cells fits the memory
-of this machine when it runs alone, so it is laid out whole. The
-proof-size engine is past that size. The other submodule runs have not been
-synthesized on their own, so their cell counts are not known yet, and a
-submodule past 40,000 cells would have to be split again.
+fth_pe_leaf is past 40,000 cells too. Its one submodule is a FIFO, it has no
+parameter, and the proof size would drop it to four paths. A run of
+about 60,000 cells fits the memory of this machine only when it runs alone
+(about 14 GB in detailed routing, see "Results"), so it is laid out whole.
+
+Every reduced run was synthesized on its own before placement, with the
+port budget below. The first four rows are from an earlier ``make synth
+DESIGN="fth_pe_wide_mem fth_pe_leaf fth_pe_proof fth_crc_buf"``. The others
+are from two runs of ``make synth`` side by side on the current RTL, each
+naming its runs in turn, with other synthesis, simulation and layout jobs
+on the machine. The synthesis-only configurations are in the table too.
+There is no row yet for the submodules of fth_srch and fth_rm, nor for
+``fth_enc_crc`` and ``fth_enc_ins``.
+
+====================  ======  ======  ===========  =========  ===================================
+run                   cells   macros  area (um2)   WC slack   worst path (cells of logic)
+====================  ======  ======  ===========  =========  ===================================
+fth_pe_wide_mem       17,449  16      27,083       +1.038 ns  a stage 7 macro read to
+                                      (2,185 in               ``o_err_uncorr`` (14)
+                                      cells)
+fth_pe_leaf           56,809  0       7,080        +0.353 ns  ``s1_frame_r`` to ``o_busy[0]``
+                                                              (31)
+fth_pe_proof          95,053  4       18,010       +0.625 ns  ``i_flush_slot`` to a path metric
+                                      (11,786 in              of ``u_path`` (29)
+                                      cells)
+fth_crc_buf           18,449  0       2,159        +1.216 ns  ``i_push_valid[0]`` to ``entry_r``
+                                                              (14)
+fth_llr_ingest        5,163   0       716          +0.322 ns  ``i_beat`` to ``o_wr`` (24)
+fth_llr_stage         2,836   3       790          +1.110 ns  a register-file read to
+                                      (483 in                 ``o_err_uncorr`` (15)
+                                      cells)
+fth_llr_load_window4  41,882  0       4,857        +0.187 ns  ``i_wr_next`` to ``o_rd_addr`` (34)
+fth_llr_load          59,157  0       7,037        -0.079 ns  ``i_wr_next`` to ``o_rd_addr``
+                                                              (41), 144 failing ends
+fth_llr_bank          1,130   1       2,950        +1.174 ns  a macro read to ``o_err_uncorr``
+                                      (157 in                 (12)
+                                      cells)
+fth_pe_psum           87,144  0       10,066       +0.731 ns  ``i_beat_chunk`` to ``o_beta`` (16)
+fth_pe_prog           6,324   0       810          +1.086 ns  ``i_crc_ready`` to
+                                                              ``o_crc_valid[0]`` (5)
+fth_pe_ptr            14,667  0       1,606        +0.088 ns  ``i_alloc_stage`` to
+                                                              ``o_alloc_slot`` (26)
+fth_pe_seq            2,677   0       362          +0.977 ns  ``i_instr`` to ``o_beat`` (9)
+fth_pe_bits           7,837   4       7,194        +1.092 ns  a bit-memory macro read to
+                                      (969 in                 ``bits_r`` (25)
+                                      cells)
+fth_pe_decide         15,394  0       1,552        +0.348 ns  ``i_anc`` to ``o_bits`` (22)
+fth_pe_array          14,620  0       1,543        +0.637 ns  ``i_a`` to ``o_out`` (15)
+fth_pe_ports          938     0       92           +1.060 ns  ``i_frame_res_valid[1]`` to
+                                                              ``o_res`` (6)
+fth_pe_restart        1,554   0       226          +1.159 ns  ``i_restart_valid`` to
+                                                              ``o_dp_disp_valid`` (4)
+fth_pe_frame_proof    16,869  2       5,336        +0.976 ns  ``i_done`` to ``o_leaf_end`` (8)
+                                      (2,223 in
+                                      cells)
+fth_pe_core_proof     38,056  0       4,563        +0.379 ns  ``i_beta`` to ``o_wr_data`` (23)
+fth_crc_proof         19,628  0       2,322        +0.761 ns  ``i_node_frame`` to
+                                                              ``o_node_ready`` (13)
+fth_frz_mask          17,857  0       2,573        +1.561 ns  ``remain_all_r`` to ``o_short`` (6)
+fth_frz_crc           18,009  0       2,684        +1.350 ns  ``scan_group_r`` to
+                                                              ``u_pattern.mem_r`` (24)
+fth_frz_walk          11,186  0       1,330        +1.120 ns  ``i_mask`` to ``depth_r`` (16)
+fth_frz_store         25,915  4       17,033       +0.807 ns  ``i_prog_cancel_frame[0]`` to
+                                      (3,485 in               ``o_prog_data`` (12)
+                                      cells)
+fth_enc_xform         21,139  0       2,665        +1.104 ns  ``check_bank_r`` to ``o_done_err``
+                                                              (14)
+====================  ======  ======  ===========  =========  ===================================
+
+Two of the new runs start with little margin. ``fth_pe_ptr`` has 0.088 ns
+on a path from ``i_alloc_stage`` through the slot allocation to
+``o_alloc_slot``, which crosses the run from port to port and so has half
+the period, and 207 ends under 0.3 ns, 195 of them from ``i_alloc_stage`` to
+the reference counts. These are the ends of the group from the instruction
+queue head to the reference counts in the engine (see the port budget).
+``fth_llr_load_window4`` has 151 ends under 0.3 ns, all from
+``i_wr_next``. Placement may take either margin.
 
 Port budget
 ~~~~~~~~~~~
@@ -3877,8 +3977,8 @@ take up to 0.75 of the period. A path split between two runs is covered by
 them when one of its two parts takes no more than 0.25 of the period, which
 holds when a run registers the port directly. A split path with logic on both
 sides of the boundary is covered by neither run and is timed only before
-placement, in the fth_pe and fth_top runs of ``make synth``. For the engine
-these paths are:
+placement, in the fth_pe, fth_llr and fth_top runs of ``make synth``. For
+the engine these paths are:
 
 - the engine's worst path, from a stage 7 read and its SECDED decoder in
   ``fth_pe_wide_mem``, through the fail of ``fth_pe_seq`` in a frame, to the
@@ -3886,12 +3986,37 @@ these paths are:
   before placement;
 - the leaf statistics from the registers of ``fth_pe_leaf`` through the
   frame select of ``fth_pe`` into ``i_node_*`` of ``fth_path``;
+- the instruction queue head of ``fth_pe_prog`` through the decode of the
+  next instruction to the slot reference counts of ``fth_pe_ptr``, with
+  0.223 ns to spare before placement in the last fth_pe run. The prog and
+  ptr runs split it, and ``fth_pe_frame_proof`` holds it whole at the proof
+  size only;
 - the partial-sum reads of ``fth_pe_psum`` into the PE array of
   ``fth_pe_core`` (group C of "Failing paths").
 
 The first would be split cleanly by registering the uncorrectable error of
 the wide memory, as the flop parity error already is (group A of "Failing
-paths"). Hold across a boundary is covered when the driving part takes at
+paths").
+
+The split paths of fth_llr are these:
+
+- the next staging write (``i_wr_next`` of ``fth_llr_load``), from a
+  register of ``fth_llr_stage`` through one gate and the sub-bank decode of
+  fth_llr into the read choice of the load ports. The stage part is well
+  under 0.25 of the period, so the load run covers the path. With the full
+  window of eight words that run fails by 0.079 ns on 144 endpoints, all
+  starting at ``i_wr_next``, and with the window of four it meets with
+  0.187 ns. The synthesis of the whole unit meets on the same paths,
+  because there the stage part takes far less than the budget;
+- the read of a sub-bank, from its macro through the SECDED decoder of
+  ``fth_llr_bank`` and the sub-bank select of ``fth_llr_load`` into the
+  load window. The bank part takes up to 0.78 ns (the uncorrectable flag),
+  more than 0.25 of the period;
+- the staging write from ``fth_llr_ingest`` (``o_wr``, 24 cells of logic
+  behind the input register) to the register-file address of
+  ``fth_llr_stage``. We have not measured the stage part on its own.
+
+Hold across a boundary is covered when the driving part takes at
 least 0.05 of the period (130 ps) from the clock edge, the minimum input
 delay that the receiving run assumes. A run does not check this at its
 outputs, because its minimum output delay asks less.
@@ -3946,6 +4071,7 @@ These runs have not finished and have no figures of the routed design:
   ``fth_pe_leaf``. In the first round ``fth_path`` reached detailed routing
   with no setup or hold violation after the repairs of global routing.
 
-The runs of ``fth_pe_proof``, ``fth_pe_psum``, ``fth_crc_proof``,
-``fth_crc_buf`` and of the submodules of fth_frz, fth_srch, fth_enc and
-fth_rm have not been started.
+The runs of ``fth_crc_buf``, ``fth_crc_proof``, ``fth_pe_frame_proof``,
+``fth_pe_core_proof``, the fth_llr runs, the engine modules at list size 8
+and the submodules of fth_frz, fth_srch, fth_enc and fth_rm have not been
+started.

@@ -197,14 +197,23 @@ last results:
   count or corner report. The runs of
   fth_path, fth_csr and fth_dma were started in the first round, with
   fth_llr and fth_pe_wide_mem queued behind them, and fth_csr again in the
-  second, and none finished. The runs of
-  fth_pe_psum, fth_crc_proof, fth_crc_buf and of the submodules of fth_frz,
-  fth_srch, fth_enc and fth_rm have never been started, and most of those
-  submodules have not been synthesized on their own. fth_llr has grown to
-  80,897 cells with its sub-banks, past the size of a run, and has no
-  submodule runs yet. The proof-size engine (`fth_pe_proof`, 95,053 cells)
-  is past the size of a run too, so the engine modules outside fth_path,
-  fth_pe_leaf, fth_pe_wide_mem and fth_crc_buf have no layout run.
+  second, and none finished. The runs of fth_crc_buf, fth_crc_proof, the
+  submodules of fth_llr, the engine modules at list size 8, the proof-size
+  frame and core, and the submodules of fth_frz, fth_srch, fth_enc and
+  fth_rm have never been started.
+- Some logic has no layout run at its shipped size. The load ports of
+  fth_llr (59,157 cells) are laid out with a window of four words, which
+  shortens their worst path from 41 to 34 cells of logic. The partial sums
+  of a frame (`fth_pe_psum`, 87,144 cells) have no configuration at list
+  size 8 short of an RTL change. At list size 8 the stage 0 to 6 LLR flops
+  and the own logic of fth_pe_core and fth_crc are laid out at the proof
+  size only, and the own logic of fth_pe and of fth_llr in no run at all.
+  All of it is timed before placement (`make synth`).
+- The load ports of fth_llr at their shipped window fail setup by
+  0.079 ns before placement in a run of their own (`make synth
+  DESIGN=fth_llr_load`, 144 endpoints, all from `i_wr_next`), because the
+  port budget gives 0.25 of the period to the register and gate in front
+  of that port. The whole unit meets with 0.276 ns.
 - A path split between two layout runs with logic on both sides of the
   boundary is timed only before placement, because each run gives 0.75 of
   the period to its own part (`doc/design.rst`, "Layout").
