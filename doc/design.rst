@@ -3998,23 +3998,29 @@ The first would be split cleanly by registering the uncorrectable error of
 the wide memory, as the flop parity error already is (group A of "Failing
 paths").
 
-The split paths of fth_llr are these:
+Three paths cross the boundaries of the fth_llr runs, and one run covers
+each of them:
 
 - the next staging write (``i_wr_next`` of ``fth_llr_load``), from a
   register of ``fth_llr_stage`` through one gate and the sub-bank decode of
-  fth_llr into the read choice of the load ports. The stage part is well
-  under 0.25 of the period, so the load run covers the path. With the full
-  window of eight words that run fails by 0.079 ns on 144 endpoints, all
-  starting at ``i_wr_next``, and with the window of four it meets with
-  0.187 ns. The synthesis of the whole unit meets on the same paths,
+  fth_llr into the read choice of the load ports. The stage part is a
+  register and a few gates, which we take to be well under 0.25 of the
+  period, so the load run covers the path. With the full window of eight
+  words that run fails by 0.079 ns on 144 endpoints, all starting at
+  ``i_wr_next``, and with the window of four it meets with 0.187 ns. The synthesis of the whole unit meets on the same paths,
   because there the stage part takes far less than the budget;
 - the read of a sub-bank, from its macro through the SECDED decoder of
   ``fth_llr_bank`` and the sub-bank select of ``fth_llr_load`` into the
-  load window. The bank part takes up to 0.78 ns (the uncorrectable flag),
-  more than 0.25 of the period;
+  load window. The bank part takes up to 0.78 ns (the uncorrectable flag)
+  and the load part at most 0.25 ns, so the bank run covers the path;
 - the staging write from ``fth_llr_ingest`` (``o_wr``, 24 cells of logic
-  behind the input register) to the register-file address of
-  ``fth_llr_stage``. We have not measured the stage part on its own.
+  behind the input register) to the register-file read enable and address
+  of ``fth_llr_stage``. The stage part takes at most 0.21 ns, so the ingest
+  run covers the path.
+
+We timed the parts of the last two by hand on the netlists of these runs,
+outside ``make synth``, as the worst path from or to the named ports at WC.
+The load part is from the full window of eight words.
 
 Hold across a boundary is covered when the driving part takes at
 least 0.05 of the period (130 ps) from the clock edge, the minimum input
