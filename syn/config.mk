@@ -85,6 +85,9 @@ fth_llr_bank_LIST := rtl/fth_llr.f
 fth_llr_bank_TOP := fth_ram_sp
 fth_llr_bank_PARAMS := WORDS 256 DATA_W 128 MACRO {"fakeram7_256x256"}
 fth_llr_bank_MACROS := fakeram7_256x256
+# The macro is 84 um tall, more than the side of a core at 40 %, so the
+# core is sized at 30 % (about 99 um).
+fth_llr_bank_UTILIZATION := 30
 fth_frz_mask_LIST := rtl/fth_frz.f
 fth_frz_crc_LIST := rtl/fth_frz.f
 fth_frz_walk_LIST := rtl/fth_frz.f
