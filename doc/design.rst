@@ -3968,6 +3968,15 @@ queue head to the reference counts in the engine (see the port budget).
 ``fth_llr_load_window4`` has 151 ends under 0.3 ns, all from
 ``i_wr_next``. Placement may take either margin.
 
+The core of ``fth_llr_bank`` is sized for 30 % utilization
+(``fth_llr_bank_UTILIZATION``), because its macro is 84 um tall and a core
+at 40 % is about 86 um on a side, where the flow's macro placer stops with
+MPL-0006. We ran the flow's floorplan step by hand, outside ``make pnr``,
+on the netlists of the runs with macros. Every one of them placed its
+macros: ``fth_llr_bank``, ``fth_llr_stage``, ``fth_pe_bits``,
+``fth_pe_frame_proof`` and ``fth_frz_store``. The macro placement of
+``fth_frz_store`` alone took 17 minutes on the loaded machine.
+
 Port budget
 ~~~~~~~~~~~
 
