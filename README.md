@@ -213,7 +213,8 @@ last results:
   0.079 ns before placement in a run of their own (`make synth
   DESIGN=fth_llr_load`, 144 endpoints, all from `i_wr_next`), because the
   port budget gives 0.25 of the period to the register and gate in front
-  of that port. The whole unit meets with 0.276 ns.
+  of that port. The whole unit meets with 0.276 ns (`make synth
+  DESIGN=fth_llr`).
 - A path split between two layout runs with logic on both sides of the
   boundary is timed only before placement, because each run gives 0.75 of
   the period to its own part (`doc/design.rst`, "Layout").
