@@ -3784,7 +3784,7 @@ fth_top holds 3.3 million cells, far more than one run can hold in memory
 and time, so the block is laid out unit by unit. A unit of up to about
 40,000 cells is a run of its own. A larger unit is laid out by its
 submodules, each a run with the SDC of a whole unit, and at a reduced size
-where a submodule is still too large. The reduced sizes are the proof size
+where the unit or a submodule is still too large. The reduced sizes are the proof size
 of ``fth_pkg`` (list size 4, N = 16) and, for the load ports of fth_llr, a
 smaller window (``WINDOW``). fth_dma, at 40,685 cells, is taken whole. The
 engine's worst paths are taken at list size 8 in runs of their own modules:
