@@ -42,24 +42,55 @@ fth_top_e1_PARTS := fth_pe
 fth_top_e1_CORNERS := WC
 
 # REDUCED RUNS
-# A unit past 40,000 cells is laid out at the proof size of fth_pkg (list
-# size 4, N = 16) or by its submodules, each a run of its own. A run names
-# its top module when that differs from the run name.
-fth_pe_proof_LIST := rtl/fth_engine.f
-fth_pe_proof_TOP := fth_pe
-fth_pe_proof_DEFINES := -D FTH_PROOF_SIZE
-fth_pe_proof_MACROS := fakeram7_64x256
+# A unit past 40,000 cells is laid out by its submodules, each a run of its
+# own, and a submodule still past that size at the proof size of fth_pkg
+# (list size 4, N = 16) or at a smaller parameter. A run names its top
+# module when that differs from the run name.
 fth_crc_proof_LIST := rtl/fth_path_crc.f
 fth_crc_proof_TOP := fth_crc
 fth_crc_proof_DEFINES := -D FTH_PROOF_SIZE
 fth_pe_leaf_LIST := rtl/fth_engine.f
-fth_pe_psum_LIST := rtl/fth_engine.f
+# Engine modules at list size 8
+fth_pe_prog_LIST := rtl/fth_engine.f
+fth_pe_ptr_LIST := rtl/fth_engine.f
+fth_pe_seq_LIST := rtl/fth_engine.f
+fth_pe_bits_LIST := rtl/fth_engine.f
+fth_pe_bits_MACROS := fakeram7_64x256
+fth_pe_decide_LIST := rtl/fth_engine.f
+fth_pe_array_LIST := rtl/fth_engine.f
+fth_pe_ports_LIST := rtl/fth_engine.f
+fth_pe_restart_LIST := rtl/fth_engine.f
+# One frame and the shared pipeline at the proof size, in place of the
+# whole proof-size engine
+fth_pe_frame_proof_LIST := rtl/fth_engine.f
+fth_pe_frame_proof_TOP := fth_pe_frame
+fth_pe_frame_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_pe_frame_proof_MACROS := fakeram7_64x256
+fth_pe_core_proof_LIST := rtl/fth_engine.f
+fth_pe_core_proof_TOP := fth_pe_core
+fth_pe_core_proof_DEFINES := -D FTH_PROOF_SIZE
 fth_pe_wide_mem_LIST := rtl/fth_engine.f
 fth_pe_wide_mem_MACROS := fakeram7_64x256
 # Two frame modules timed alone at list size 8, for synthesis only
 fth_pe_ptr_LIST := rtl/fth_engine.f
 fth_pe_prog_LIST := rtl/fth_engine.f
 fth_crc_buf_LIST := rtl/fth_path_crc.f
+fth_llr_ingest_LIST := rtl/fth_llr.f
+fth_llr_stage_LIST := rtl/fth_llr.f
+fth_llr_stage_MACROS := fakeregfile_32x46
+# The load ports with a window of four words in place of eight
+fth_llr_load_window4_LIST := rtl/fth_llr.f
+fth_llr_load_window4_TOP := fth_llr_load
+fth_llr_load_window4_PARAMS := WINDOW 4
+# One of the sixteen LLR sub-banks, the RAM wrapper at the parameters that
+# fth_llr gives it. The macro name reaches slang as a string literal.
+fth_llr_bank_LIST := rtl/fth_llr.f
+fth_llr_bank_TOP := fth_ram_sp
+fth_llr_bank_PARAMS := WORDS 256 DATA_W 128 MACRO {"fakeram7_256x256"}
+fth_llr_bank_MACROS := fakeram7_256x256
+# The macro is 84 um tall, more than the side of a core at 40 %, so the
+# core is sized at 30 % (about 99 um).
+fth_llr_bank_UTILIZATION := 30
 fth_frz_mask_LIST := rtl/fth_frz.f
 fth_frz_crc_LIST := rtl/fth_frz.f
 fth_frz_walk_LIST := rtl/fth_frz.f
@@ -82,6 +113,15 @@ fth_rm_pack_LIST := rtl/fth_rm.f
 fth_rm_fbuf_LIST := rtl/fth_rm.f
 fth_rm_fbuf_MACROS := fakeram7_64x256
 fth_rm_drain_LIST := rtl/fth_rm.f
+
+# SYNTHESIS ONLY
+# Past the size of a layout run, so these are taken by make synth alone.
+fth_pe_proof_LIST := rtl/fth_engine.f
+fth_pe_proof_TOP := fth_pe
+fth_pe_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_pe_proof_MACROS := fakeram7_64x256
+fth_pe_psum_LIST := rtl/fth_engine.f
+fth_llr_load_LIST := rtl/fth_llr.f
 
 ifeq ($(strip $($(DESIGN)_LIST)),)
   $(error DESIGN must name a unit of syn/config.mk, got '$(DESIGN)')
