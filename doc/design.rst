@@ -4048,10 +4048,10 @@ fth_llr_bank          1,130   1       2,950        +1.174 ns  a macro read to ``
                                       (157 in                 (12)
                                       cells)
 fth_pe_psum           87,144  0       10,066       +0.731 ns  ``i_beat_chunk`` to ``o_beta`` (16)
-fth_pe_prog           6,324   0       810          +1.086 ns  ``i_crc_ready`` to
-                                                              ``o_crc_valid[0]`` (5)
-fth_pe_ptr            14,667  0       1,606        +0.088 ns  ``i_alloc_stage`` to
-                                                              ``o_alloc_slot`` (26)
+fth_pe_prog           8,598   0       not read     +0.912 ns  ``i_crc_ready`` to
+                                                              ``o_crc_valid``
+fth_pe_ptr            28,974  0       not read     +0.368 ns  ``i_remap_anc`` to a reference
+                                                              count
 fth_pe_seq            2,677   0       362          +0.977 ns  ``i_instr`` to ``o_beat`` (9)
 fth_pe_bits           7,837   4       7,194        +1.092 ns  a bit-memory macro read to
                                       (969 in                 ``bits_r`` (25)
@@ -4079,14 +4079,12 @@ fth_enc_xform         21,139  0       2,665        +1.104 ns  ``check_bank_r`` t
                                                               (14)
 ====================  ======  ======  ===========  =========  ===================================
 
-Two of the new runs start with little margin. ``fth_pe_ptr`` has 0.088 ns
-on a path from ``i_alloc_stage`` through the slot allocation to
-``o_alloc_slot``, which crosses the run from port to port and so has half
-the period, and 207 ends under 0.3 ns, 195 of them from ``i_alloc_stage`` to
-the reference counts. These are the ends of the group from the instruction
-queue head to the reference counts in the engine (see the port budget).
-``fth_llr_load_window4`` has 151 ends under 0.3 ns, all from
-``i_wr_next``. Placement may take either margin.
+The rows of ``fth_pe_ptr`` and ``fth_pe_prog`` are those of group H
+(see "Failing paths"), from the same target. Before H, ``fth_pe_ptr`` had
+14,667 cells and 0.088 ns, with 207 ends under 0.3 ns from
+``i_alloc_stage`` to the reference counts. ``fth_llr_load_window4`` has 151
+ends under 0.3 ns, all from ``i_wr_next``, and placement may take that
+margin.
 
 The core of ``fth_llr_bank`` is sized for 30 % utilization
 (``fth_llr_bank_UTILIZATION``), because its macro is 84 um tall and a core
@@ -4115,11 +4113,10 @@ the engine these paths are:
   before placement;
 - the leaf statistics from the registers of ``fth_pe_leaf`` through the
   frame select of ``fth_pe`` into ``i_node_*`` of ``fth_path``;
-- the instruction queue head of ``fth_pe_prog`` through the decode of the
-  next instruction to the slot reference counts of ``fth_pe_ptr``, with
-  0.223 ns to spare before placement in the last fth_pe run. The prog and
-  ptr runs split it, and ``fth_pe_frame_proof`` holds it whole at the proof
-  size only;
+- the beat grant of ``fth_pe_core`` into the write enable (``i_alloc``) of
+  the slot reference counts of ``fth_pe_ptr``. Group H took the instruction
+  queue read and the stage select off this path, and ``fth_pe_frame_proof``
+  holds it whole at the proof size only;
 - the partial-sum reads of ``fth_pe_psum`` into the PE array of
   ``fth_pe_core`` (group C of "Failing paths").
 
