@@ -1020,38 +1020,103 @@ sub-banks in the same order for every candidate, so four loads asked in one
 cycle start on one sub-bank and spread out over the first few cycles. Loads
 of one bank never meet the writes of the other.
 
-We have no derived bound on the load time, so the unit test holds every
-load to the latency budget of the top level. Dispatch to result must stay
-within 900 cycles, and ``perf_latency`` (``make test-top_perf``) measured
-879 with 40-cycle loads, so a load may take up to 900 - 879 + 40 cycles.
-LOAD_BOUND is therefore 61 cycles from request to last beat.
-
-The interleaver is what makes a bound hard. At N = 512 natural sub-blocks 8
-to 15 come from even interleaved sub-blocks and 16 to 23 from odd ones, so
-they need only even and then only odd sub-banks. Four windows in step want
-every free sub-bank of one parity, and a staging write at the wrong moment
-takes one of them. The rotating order then hands the lost reads to whichever
-port comes last, and the window cannot win every cycle back. The write clash
-phase of the unit test has such a case, in which one load takes 48 cycles.
-
-We also looked at read priority by load age in place of the rotating turn.
-The order can be registered a cycle ahead like the turn, so timing is not
-the obstacle. The oldest load loses a read only to the staging write. Writes
-go to consecutive words and never hold one sub-bank two cycles running, so
-a sub-block that the oldest load skips is read in the next cycle, and that
-load ends at most one cycle late. The argument does not carry over
-to the younger loads. In sub-blocks 8 to 23 an older load comes back to a
-sub-bank every four reads, so three older loads and the write can keep a
-sub-bank busy for many cycles in turn, and the youngest load is limited only
-by the older ones moving on. Without a bound for four loads we kept the
-rotating turn, which spreads the losses over the ports.
-
 Each sub-bank has its own SECDED check, and a load takes the data and the
 error flags of the sub-bank that it read. An uncorrectable error in a bank
 word sets ``o_load_err`` on every beat that takes an LLR from that word. At
 N = 512 that is one beat. At N = 128 a word holds four sub-blocks, which go
 to at most three beats, and at N = 256 a word feeds at most two. An uncorrectable error in the accumulator makes the
 candidate's event ``CAND_MEM_ERROR``.
+
+Load time bound
+~~~~~~~~~~~~~~~
+
+A load alone reads one word a cycle from the cycle after its request. At
+N = 512 its 32nd read comes 32 cycles after the request and its last beat
+four cycles later, 37 cycles counting both ends. A load falls behind only
+in a cycle in which no waiting sub-block of its window has a free sub-bank.
+The staging write holds at most one sub-bank, and each port ahead in the
+turn at most one more.
+
+We derive the bound for the largest candidate (AL 8 or 16, N = 512, 32
+reads) from two rules of the RTL:
+
+- The turn moves on every cycle, so a port is first in every fourth cycle
+  (its own turn). Only the staging write can hold a sub-bank ahead of it
+  then, and the port reads its oldest waiting sub-block, or the next one if
+  the write holds that sub-bank.
+- Writes go to consecutive words of a candidate, so within a candidate a
+  sub-bank comes round after eight writes. After a candidate ends, or is
+  cut short by a new index at the cost of a cycle of the stream, the next
+  one writes from word 0, or for AL 8 and 16 only after at least 22 staged
+  beats. Sub-bank ``b`` then comes round after at least ``b + 1`` writes,
+  and idle cycles only lengthen the gap. Sub-bank 6 is therefore written at
+  least 7 cycles apart and sub-bank 7 at least 8 apart, in any stream, so
+  the write never holds either of them on two own turns of a port in a
+  row.
+
+Nothing in these rules stops each port ahead from taking, in the three
+other cycles of four, the sub-bank that the load waits for. The worst order
+is therefore as follows. The load is asked in its own turn, so it is last
+in the next cycle, when its first sub-block waits, and first again four
+cycles after the request. The three other loads take its sub-banks in every
+cycle between, so it reads once every four cycles and its 32nd read comes
+4 + 4 x 31 = 128 cycles after the request. The write cannot cost it a read
+before the end, because the window always holds another waiting sub-block
+in another sub-bank. At the end the last sub-block (word 31, sub-bank 7)
+waits alone, and the write can hold sub-bank 7 on one own turn, which costs
+four more cycles. The last beat leaves four cycles after the last read, so
+a load of the largest candidate ends within 137 cycles of its request. The
+argument holds for any mix of codes in the other ports and for any stream,
+including one with bad candidates.
+
+The latency budget of the top level leaves a load much less. Dispatch to
+result must stay within 900 cycles, and ``perf_latency`` (``make
+test-top_perf``) measured 879 with 40-cycle loads, so a load may take up to
+900 - 879 + 40 = 61 cycles (LOAD_BOUND of the unit test). The read
+allocation alone therefore does not keep a load inside the budget, and a
+137-cycle load in ``perf_latency`` would give 976 cycles from dispatch to
+result. The loads that we see stay far below the bound because the other
+loads cannot do what the argument allows. Each reads its own sub-blocks in order, each
+word once, and its window of eight limits how far it runs ahead, so the
+three of them cannot keep taking the sub-banks of one load. We have no
+short argument that uses these limits, and the unit test therefore holds
+loads to LOAD_BOUND, not to a derived bound.
+
+A bounded proof was not practical. We tried a harness of ``fth_llr_load``
+with four N = 512 loads and a free well-formed stream, with port 0 held to
+48 cycles. abc ``bmc3`` cleared the first 49 cycles in 5 seconds and had
+not finished cycle 50, the first at which a 49-cycle load can end, after 24
+minutes. A useful depth is about 100 cycles (a bound of about 50 plus one
+earlier load of every other port), and abc ``pdr`` had not closed the
+property after 40 minutes either.
+
+Two directed phases of the unit test drive the orders that come closest:
+
+- Write clash (48 cycles, the worst load that we have found). At N = 512
+  natural sub-blocks 8 to 15 come from even interleaved sub-blocks and 16
+  to 23 from odd ones, so four windows in step want only even and then
+  only odd sub-banks. Where the AL 4 candidate ends and the AL 1 candidate
+  starts, sub-bank 1 is written on two own turns of port 1 in a row while
+  its sub-block 16 (word 9) waits, and the other loads take sub-bank 1 in
+  the cycles between.
+- Turn order (45 cycles). This is the order of the argument. The four loads
+  are asked in one cycle, in the own turn of port 0, so all four windows
+  want the same sub-banks and port 0 comes last in the cycle after. Among
+  the writes of an AL 1 and an AL 4 candidate, one takes sub-bank 0 on the
+  own turn in which sub-block 8 of port 0 waits. The load ends 92 cycles
+  short of the bound, because each other load reads a sub-bank once and
+  moves on.
+
+We also looked at read priority by load age in place of the rotating turn.
+The order can be registered a cycle ahead like the turn, so timing is not
+the obstacle. The oldest load loses a read only to the staging write. Writes
+never hold one sub-bank two cycles running, so a sub-block that the oldest
+load skips is read in the next cycle, and that load ends at most one cycle
+late. The argument does not carry over to the younger loads. In sub-blocks
+8 to 23 an older load comes back to a sub-bank every four reads, so three
+older loads and the write can keep a sub-bank busy for many cycles in turn,
+and the youngest load is limited only by the older ones moving on. We kept
+the rotating turn, which spreads the losses over the ports.
 
 Search interface
 ~~~~~~~~~~~~~~~~
@@ -1159,10 +1224,14 @@ loads     N = 512), asked in consecutive cycles and in one cycle, with the
 write     four AL 16 loads of bank 0 (N = 512) asked by ports 0, 3, 1 and 2
 clash     in cycles 6, 6, 7 and 10, the read turn at port 2 in cycle 0, while
           an AL 4 and then an AL 1 candidate write sub-banks
-          ``4..5.67..01234567012345..670120.1........23...4........5...6``
-          in cycles 0 to 59 (``.`` is no write), then the same with the
-          writes up to two cycles early or late and every other turn
-          (20 rounds)
+          ``01234..5.67..01234567012345..670120.1........23...4........5...6``
+          from cycle -4 (``.`` is no write), then the same with the writes
+          up to two cycles early or late and every other turn (20 rounds)
+turn      four AL 16 loads of bank 0 (N = 512) asked by ports 0 to 3 in
+order     cycle 6, the read turn at port 2 in cycle 0 (port 0 in cycle 6),
+          while an AL 1 and then an AL 4 candidate write sub-banks
+          ``01234560123456701..2345..67.012...3..4..5.6.7...01...2`` from
+          cycle -9, then shifted and turned as above (20 rounds)
 random    six batches of about 30 rounds, each with four AL 8 or AL 16 loads
 four      (N = 512) asked in a random port order at random offsets of 0 to
 loads     16 cycles, while one to three candidates of any level stream into
@@ -1173,10 +1242,10 @@ reset     reset in mid-stream and mid-load, TREADY low through the scrub, a
 
 The rate and level order phases fail unless every batch takes exactly one
 beat a cycle from its first beat to its last. The rate, level order, four
-loads, write clash and random four loads phases fail if any load takes more
-than LOAD_BOUND cycles from request to last beat (see Loads). The write
-clash phase also fails unless the writes of bank 0 land in the cycles of
-the string.
+loads, write clash, turn order and random four loads phases fail if any
+load takes more than LOAD_BOUND cycles from request to last beat (see Load
+time bound). The write clash and turn order phases also fail unless the
+writes of bank 0 land in the cycles of their string.
 
 ======================================  ========================================
 result                                  value
@@ -1197,7 +1266,9 @@ longest load of the rate phase          44 cycles (N = 512)
 longest load of the level order phase   43 cycles
 write clash, ports 0 to 3               40, 48, 39 and 40 cycles, 48 at most
                                         over the 20 rounds
-longest load of the random four loads   42 cycles (179 rounds)
+turn order, ports 0 to 3                45, 39, 40 and 40 cycles, 45 at most
+                                        over the 20 rounds (bound 137)
+longest load of the random four loads   41 cycles (184 rounds)
 phase
 ======================================  ========================================
 

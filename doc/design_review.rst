@@ -312,13 +312,18 @@ that rule. The faults below were shown.
        allows. No bound had been derived. The top level still holds
        (879 - 40 + 48 = 887 cycles).
      - medium
-     - Not fixed in the RTL. Read priority by load age bounds the oldest
-       load but not the younger ones, so the rotating turn stays and no
-       bound is derived. ``tb_llr`` now holds every load to 61 cycles, the
-       latency budget of the top level (900 - 879 + 40), and the notes say
-       that this is a budget and not a bound.
-     - ``tb_llr`` write-clash phase (the case above, 48 cycles at most over
-       seeds 1 to 8) and random four-load phase, and ``tb_top`` test
+     - Not fixed in the RTL. The read turn and the write rules bound a
+       load of an AL 8 or AL 16 candidate to 137 cycles (design notes,
+       "Load time bound"), above the 61 cycles that the latency budget of
+       the top level leaves (900 - 879 + 40). No tighter bound has been
+       derived, so the allocation is not shown to meet the budget and the
+       case stays open. ``tb_llr`` holds every load to 61 cycles, a budget
+       and not a bound. Read priority by load age bounds the oldest load
+       but not the younger ones, so the rotating turn stays. A bounded
+       proof did not reach a useful depth.
+     - ``tb_llr`` write-clash phase (the case above, 48 cycles at most),
+       turn-order phase (the order of the bound, 45 cycles at most) and
+       random four-load phase, and ``tb_top`` test
        ``perf_load_contention``.
    * - D2
      - The notes said that an uncorrectable error in a bank word can touch

@@ -1,9 +1,10 @@
 // TESTS
 class tb_llr_tests;
-  // Longest load, request to last beat, with four engines on one bank. No
-  // bound is derived for the rotating read turn, so the limit is the latency
-  // budget of the top level: dispatch to result must stay within 900 cycles,
-  // and 879 were measured with 40-cycle loads, which leaves 900 - 879 + 40.
+  // Longest load, request to last beat, with four engines on one bank. The
+  // read turn alone bounds a load only to TURN_BOUND, so the limit is the
+  // latency budget of the top level: dispatch to result must stay within 900
+  // cycles, and 879 were measured with 40-cycle loads, which leaves
+  // 900 - 879 + 40.
   localparam longint LOAD_BOUND = 61;
 
   tb_env env;
@@ -832,29 +833,50 @@ class tb_llr_tests;
   // Four AL 16 loads of bank 0 at N = 512, asked by ports 0, 3, 1 and 2 in
   // cycles 6, 6, 7 and 10, while an AL 4 and then an AL 1 candidate land
   // with idle cycles between their writes. The string gives the sub-bank of
-  // the write in cycles 0 to 59, and the read turn is at port 2 in cycle 0.
+  // the write in cycles -4 to 59, and the read turn is at port 2 in cycle 0.
   // Natural sub-blocks 8 to 15 sit in even sub-banks and 16 to 23 in odd
   // ones, so four windows in step want every free sub-bank of one parity.
   // The same stimulus also runs with the writes shifted by up to two cycles
   // and with every other turn.
-  localparam string CLASH_WRITES = "4..5.67..01234567012345..670120.1........23...4........5...6";
+  localparam string CLASH_WRITES = "01234..5.67..01234567012345..670120.1........23...4........5...6";
+  localparam int CLASH_FROM = -4;
   localparam int CLASH_PORTS[MAX_ENGINES] = '{0, 3, 1, 2};
   localparam int CLASH_ASKS[MAX_ENGINES] = '{6, 6, 7, 10};
+  localparam int CLASH_FILL[2] = '{2, 0};  // AL 4, AL 1
   localparam int CLASH_TURN = 2;
   localparam int CLASH_SHIFT = 2;
   localparam int CLASH_LEAD = 20;  // cycles from setup to cycle 0
   localparam int WRITE_DELAY = 4;  // beat taken to bank write
 
-  // One round of the clash stimulus. The AL 4 candidate writes words 0 to 3
-  // in cycles -4 to -1 and the rest where the string has a write.
-  task automatic clash_round(int seq, tb_cand loaded[$], tb_cand al4, tb_cand al1, int shift,
-                             int turn, output longint latency[MAX_ENGINES], output string writes);
+  // TURN ORDER
+  // The order in which the turn alone lets a load fall furthest behind. The
+  // four loads are asked in cycle 6, in the turn of port 0, so port 0 reads
+  // last in cycle 7 and first only every fourth cycle after it. The three
+  // other loads are in step with it and want the same sub-banks. Among the
+  // writes of an AL 1 and then an AL 4 candidate, one takes sub-bank 0 in
+  // the own turn of port 0 in which its sub-block 8 waits.
+  localparam string TURN_WRITES = "01234560123456701..2345..67.012...3..4..5.6.7...01...2";
+  localparam int TURN_FROM = -9;
+  localparam int TURN_PORTS[MAX_ENGINES] = '{0, 1, 2, 3};
+  localparam int TURN_ASKS[MAX_ENGINES] = '{6, 6, 6, 6};
+  localparam int TURN_FILL[2] = '{0, 2};  // AL 1, AL 4
+  localparam int TURN_TURN = 2;
+
+  // Longest load that the read turn and the write rule guarantee on their
+  // own, one read in every fourth cycle (design notes, "Load time bound")
+  localparam longint TURN_BOUND = 137;
+
+  // One round of a directed load case. The fill candidates land with the
+  // writes of the string, which starts in cycle FROM, and each port asks in
+  // its cycle.
+  task automatic clash_round(int seq, tb_cand loaded[$], tb_cand fill[$], string pattern, int from,
+                             int ports[MAX_ENGINES], int asks[MAX_ENGINES], int shift, int turn,
+                             output longint latency[MAX_ENGINES], output string writes);
     int write_cycles[$];
     int start;
 
-    for (int w = -4; w < 0; w++) write_cycles.push_back(w + shift);
-    for (int c = 0; c < CLASH_WRITES.len(); c++) begin
-      if (CLASH_WRITES[c] != ".") write_cycles.push_back(c + shift);
+    for (int c = 0; c < pattern.len(); c++) begin
+      if (pattern[c] != ".") write_cycles.push_back(from + c + shift);
     end
 
     // The turn in cycle 0 follows from the turn seen now.
@@ -865,49 +887,48 @@ class tb_llr_tests;
     for (int b = 1; b < write_cycles.size(); b++) begin
       env.stream.gaps.push_back(write_cycles[b] - write_cycles[b-1] - 1);
     end
-    void'(env.stream.send(seq, al4.cand, al4.llrs));
-    void'(env.stream.send(seq, al1.cand, al1.llrs));
-    foreach (CLASH_PORTS[j]) begin
-      env.engines[CLASH_PORTS[j]].last_latency = 0;
-      env.engines[CLASH_PORTS[j]].delay = CLASH_ASKS[j] + CLASH_LEAD;
-      env.engines[CLASH_PORTS[j]].delay_max = 0;
-      env.engines[CLASH_PORTS[j]].own.push_back(env.make_job(loaded[j], DCI_A_MAX));
+    foreach (fill[f]) void'(env.stream.send(seq, fill[f].cand, fill[f].llrs));
+    foreach (ports[j]) begin
+      env.engines[ports[j]].last_latency = 0;
+      env.engines[ports[j]].delay = asks[j] + CLASH_LEAD;
+      env.engines[ports[j]].delay_max = 0;
+      env.engines[ports[j]].own.push_back(env.make_job(loaded[j], DCI_A_MAX));
     end
 
-    // Writes of bank 0 in cycles 0 to 59, one cycle after they are known
+    // Writes of bank 0 from cycle FROM, one cycle after they are known
     writes = "";
-    for (int c = -CLASH_LEAD; c < CLASH_WRITES.len(); c++) begin
+    for (int c = -CLASH_LEAD; c < from + pattern.len(); c++) begin
       @(negedge vif.clk);
-      if (c >= -1 && c < CLASH_WRITES.len() - 1) begin
+      if (c >= from - 1 && c < from + pattern.len() - 1) begin
         if (vif.wr_next == '0) writes = {writes, "."};
         else writes = {writes, $sformatf("%0d", $clog2(vif.wr_next))};
       end
     end
-    wait_loads("write clash", 2000);
-    wait_stream("write clash", 2000);
+    wait_loads("directed loads", 2000);
+    wait_stream("directed loads", 2000);
     foreach (env.engines[j]) begin
       latency[j] = env.engines[j].last_latency;
       env.engines[j].delay_max = 3;
     end
   endtask
 
-  task automatic test_load_clash();
+  // Four AL 16 candidates to load, then two fill candidates for each of
+  // the 20 rounds of writes shifted by up to two cycles and every turn.
+  task automatic directed_loads(string label, string pattern, int from, int ports[MAX_ENGINES],
+                                int asks[MAX_ENGINES], int fill_als[2], int nominal_turn,
+                                output longint nominal[MAX_ENGINES], output longint worst,
+                                output int rounds);
     int seq;
     int als[];
     tb_cand loaded[$];
     tb_cand fill[$];
     longint latency[MAX_ENGINES];
-    longint nominal[MAX_ENGINES];
-    longint worst;
     longint round_worst;
     string writes;
     string nominal_writes;
-    int round;
 
-    // Candidates 0 to 3 are loaded, then an AL 4 and an AL 1 candidate for
-    // every round.
     als = new[4 + 2 * (2 * CLASH_SHIFT + 1) * MAX_ENGINES];
-    foreach (als[c]) als[c] = (c < 4) ? 4 : ((c % 2 == 0) ? 2 : 0);
+    foreach (als[c]) als[c] = (c < 4) ? 4 : fill_als[c%2];
     seq = next_seq++;
     bind_batch(seq, 1'b1, 0, 0, als);
     foreach (als[c]) begin
@@ -917,26 +938,29 @@ class tb_llr_tests;
     end
     env.stream.stall_percent = 0;
     foreach (loaded[c]) void'(env.stream.send(seq, c, loaded[c].llrs));
-    wait_stream("write clash", 2000);
+    wait_stream(label, 2000);
     for (int c = 0; c < 4; c++) begin
       while (board.exp_status.exists(c)) cycles(1);
     end
 
-    worst = 0;
-    round = 0;
+    worst  = 0;
+    rounds = 0;
     for (int shift = -CLASH_SHIFT; shift <= CLASH_SHIFT; shift++) begin
       for (int turn = 0; turn < MAX_ENGINES; turn++) begin
-        clash_round(seq, loaded, fill[2*round], fill[2*round+1], shift, turn, latency, writes);
-        round++;
+        tb_cand pair[$];
+        pair = {fill[2*rounds], fill[2*rounds+1]};
+        clash_round(seq, loaded, pair, pattern, from, ports, asks, shift, turn, latency, writes);
+        rounds++;
         round_worst = 0;
         foreach (latency[j]) if (latency[j] > round_worst) round_worst = latency[j];
         if (round_worst > worst) worst = round_worst;
-        if (shift == 0 && turn == CLASH_TURN) begin
+        if (shift == 0 && turn == nominal_turn) begin
           nominal = latency;
           nominal_writes = writes;
         end
         board.check(round_worst <= LOAD_BOUND, $sformatf(
-                    "write clash: writes shifted %0d, turn %0d: loads of ports 0 to 3 took %0d, %0d, %0d and %0d cycles, bound %0d",
+                    "%s: writes shifted %0d, turn %0d: loads of ports 0 to 3 took %0d, %0d, %0d and %0d cycles, bound %0d",
+                    label,
                     shift,
                     turn,
                     latency[0],
@@ -947,18 +971,42 @@ class tb_llr_tests;
                     ));
       end
     end
-    $display("tb_llr: write clash, bank 0 writes %s", nominal_writes);
-    $display(
-        "tb_llr: write clash, loads of ports 0 to 3: %0d, %0d, %0d and %0d cycles; %0d at most over %0d rounds of shifted writes and turns",
-        nominal[0], nominal[1], nominal[2], nominal[3], worst, round);
-    board.check(nominal_writes == CLASH_WRITES, $sformatf(
-                "write clash: bank 0 writes %s, wanted %s", nominal_writes, CLASH_WRITES));
-    wait_quiet("write clash", 20000);
+    $display("tb_llr: %s, bank 0 writes from cycle %0d %s", label, from, nominal_writes);
+    board.check(nominal_writes == pattern, $sformatf(
+                "%s: bank 0 writes %s, wanted %s", label, nominal_writes, pattern));
+    wait_quiet(label, 20000);
     pulse_close(0);
     board.exp_end[0]++;
-    wait_quiet("write clash", 1000);
-    board.checkpoint("write clash");
+    wait_quiet(label, 1000);
+    board.checkpoint(label);
     pulse_release(0);
+  endtask
+
+  task automatic test_load_clash();
+    longint nominal[MAX_ENGINES];
+    longint worst;
+    int rounds;
+
+    directed_loads("write clash", CLASH_WRITES, CLASH_FROM, CLASH_PORTS, CLASH_ASKS, CLASH_FILL,
+                   CLASH_TURN, nominal, worst, rounds);
+    $display(
+        "tb_llr: write clash, loads of ports 0 to 3: %0d, %0d, %0d and %0d cycles; %0d at most over %0d rounds of shifted writes and turns",
+        nominal[0], nominal[1], nominal[2], nominal[3], worst, rounds);
+  endtask
+
+  // The turn alone bounds a load only to TURN_BOUND, well above
+  // LOAD_BOUND, so this case is held to LOAD_BOUND and reports how far
+  // the worst order gets.
+  task automatic test_load_turn();
+    longint nominal[MAX_ENGINES];
+    longint worst;
+    int rounds;
+
+    directed_loads("turn order", TURN_WRITES, TURN_FROM, TURN_PORTS, TURN_ASKS, TURN_FILL,
+                   TURN_TURN, nominal, worst, rounds);
+    $display(
+        "tb_llr: turn order, loads of ports 0 to 3: %0d, %0d, %0d and %0d cycles; %0d at most over %0d rounds of shifted writes and turns; bound of the turn alone %0d, budget %0d",
+        nominal[0], nominal[1], nominal[2], nominal[3], worst, rounds, TURN_BOUND, LOAD_BOUND);
   endtask
 
   // RANDOM FOUR LOADS
@@ -1154,6 +1202,7 @@ class tb_llr_tests;
     test_load_alone();
     test_load_four();
     test_load_clash();
+    test_load_turn();
     test_load_random();
     test_reset();
   endtask
