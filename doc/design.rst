@@ -1076,19 +1076,20 @@ test-top_perf``) measured 879 with 40-cycle loads, so a load may take up to
 allocation alone therefore does not keep a load inside the budget, and a
 137-cycle load in ``perf_latency`` would give 976 cycles from dispatch to
 result. The loads that we see stay far below the bound because the other
-loads cannot do what the argument allows. Each reads its own sub-blocks in order, each
-word once, and its window of eight limits how far it runs ahead, so the
-three of them cannot keep taking the sub-banks of one load. We have no
+loads cannot do what the argument allows. Each reads its own sub-blocks oldest first,
+each word once, and its window of eight limits how far it runs ahead, so
+the three of them cannot keep taking the sub-banks of one load. We have no
 short argument that uses these limits, and the unit test therefore holds
 loads to LOAD_BOUND, not to a derived bound.
 
 A bounded proof was not practical. We tried a harness of ``fth_llr_load``
 with four N = 512 loads and a free well-formed stream, with port 0 held to
 48 cycles. abc ``bmc3`` cleared the first 49 cycles in 5 seconds and had
-not finished cycle 50, the first at which a 49-cycle load can end, after 24
+not finished cycle 50, the first at which a 49-cycle load can end, after 23
 minutes. A useful depth is about 100 cycles (a bound of about 50 plus one
-earlier load of every other port), and abc ``pdr`` had not closed the
-property after 40 minutes either.
+earlier load of every other port). abc ``pdr`` did not close the property
+either and was stopped after 40 minutes. We therefore added no formal task
+for the load time.
 
 Two directed phases of the unit test drive the orders that come closest:
 
@@ -1099,13 +1100,13 @@ Two directed phases of the unit test drive the orders that come closest:
   starts, sub-bank 1 is written on two own turns of port 1 in a row while
   its sub-block 16 (word 9) waits, and the other loads take sub-bank 1 in
   the cycles between.
-- Turn order (45 cycles). This is the order of the argument. The four loads
-  are asked in one cycle, in the own turn of port 0, so all four windows
-  want the same sub-banks and port 0 comes last in the cycle after. Among
-  the writes of an AL 1 and an AL 4 candidate, one takes sub-bank 0 on the
-  own turn in which sub-block 8 of port 0 waits. The load ends 92 cycles
-  short of the bound, because each other load reads a sub-bank once and
-  moves on.
+- Turn order (45 cycles). It follows the order of the argument as far as
+  real loads can. The four loads are asked in one cycle, in the own turn
+  of port 0, so all four windows want the same sub-banks and port 0 comes
+  last in the cycle after. Among the writes of an AL 1 and an AL 4
+  candidate, one takes sub-bank 0 on the own turn in which sub-block 8 of
+  port 0 waits. The load ends 92 cycles short of the bound, because each
+  other load reads a sub-bank once and moves on.
 
 We also looked at read priority by load age in place of the rotating turn.
 The order can be registered a cycle ahead like the turn, so timing is not
