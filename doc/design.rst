@@ -1274,9 +1274,10 @@ phase
 ======================================  ========================================
 
 Seeds 1 to 8 pass. The longest load of any of them is 48 cycles, in the
-write clash phase, and outside that phase it is 44 cycles. The random four
-loads phase reaches 41 or 42 cycles with every seed, so the directed case
-is the one that finds the worst load.
+write clash phase. The turn order phase reaches 45 cycles with every seed,
+and outside these two phases the longest load is 44 cycles. The random four
+loads phase reaches 41 or 42 cycles with every seed, so the directed cases
+are the ones that find the worst loads.
 Before the sub-banks, loads took turns on one read a bank a cycle and waited
 four cycles to gather siblings, and loads that ended during a same-bank ingest
 took 120 to 149 cycles on average. A load alone took 40 cycles. The staging
