@@ -323,8 +323,8 @@ that rule. The faults below were shown.
        proof did not reach a useful depth.
      - ``tb_llr`` write-clash phase (the case above, 48 cycles at most),
        turn-order phase (the order of the bound, 45 cycles at most) and
-       random four-load phase, and ``tb_top`` test
-       ``perf_load_contention``.
+       random four-load phase, all passing on seeds 1 to 8, and ``tb_top``
+       test ``perf_load_contention``.
    * - D2
      - The notes said that an uncorrectable error in a bank word can touch
        four beats at N = 128. A word holds four sub-blocks there, but at
