@@ -239,10 +239,13 @@ last results:
   frame now waits for the older one's idle cycles on the macros, and the
   cost has not been won back. The worst mixed batch got faster (7,294
   cycles, 7,476 before).
-- The engine load bound of `tb_llr` (61 cycles, `make test-llr`) is the
-  latency budget of the top level, not a bound derived from the read
-  arbitration. The worst load found is 48 cycles, in a directed case of
-  writes that clash with four loads (`doc/design_review.rst`, D1).
+- The read allocation of fth_llr bounds an engine load of an AL 8 or AL 16
+  candidate only to 137 cycles (Fathom-SCL design notes, "Load time
+  bound"), above the 61 cycles that the top-level latency budget leaves, so
+  the 900-cycle target is not shown to hold while four engines load from
+  one bank. `tb_llr` holds every load to 61 cycles (`make test-llr`). The
+  worst load found is 48 cycles, in the write clash case, and the
+  worst-order case of the bound reaches 45.
 - A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
   two-core machine. The last whole run passed in 37 minutes on eight cores
   and used 183 minutes of processor time, so two cores would need about 92
