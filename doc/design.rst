@@ -3802,8 +3802,9 @@ H      ``head_r`` of ``fth_pe_prog``, queue  two head entries of the queue held 
   the head registers hold in every cycle what the queue read gave, and the
   allocation of every stage adds no register.
 
-The four runs of fth_pe on the way, each of ``make synth DESIGN=fth_pe``,
-gave these figures.
+The runs of fth_pe on the way, each of ``make synth DESIGN=fth_pe``,
+gave these figures. Run 5 is on the RTL with the older frame first (see
+"Older frame first") and before H.
 
 =====  ======  =======  ============  =========  ========  ========================  ===========
 run    groups  cells    area (um2)    WC slack   failing   worst path (cells of      run time
@@ -3817,6 +3818,9 @@ run    groups  cells    area (um2)    WC slack   failing   worst path (cells of 
                                                            u_path/o_pm[108] (54)
 4      A to G  705,241  123,072       0.223 ns   0         ``u_prog/head_r[1]`` to   71 min 42 s
                                                            ``u_ptr/count_r[286]``
+                                                           (46)
+5      A to G  705,498  123,129       0.271 ns   0         ``u_prog/head_r[1]`` to   62 min 3 s
+                                                           ``u_ptr/count_r[14]``
                                                            (46)
 =====  ======  =======  ============  =========  ========  ========================  ===========
 
@@ -3832,7 +3836,12 @@ endpoints under 0.3 ns in run 4 (``pre_place_margin.txt``) lies on one path
 group of both frames, from the head of the instruction queue in
 ``fth_pe_prog`` through the decode of the next instruction to the slot
 reference counts of ``fth_pe_ptr``, with 0.223 to 0.299 ns to spare. This
-is group H above.
+is group H above. Run 5 repeats the synthesis after the beat arbiter and
+the split issue gave the older frame the macros and fth_path first, which
+put the older frame's parked flag, head op and beat valid ahead of the
+younger frame's grant. Its worst path and all 25 of its ends under 0.3 ns
+(0.271 to 0.299 ns) are on the same group, so the arbiter change did not
+make the engine slower before placement.
 
 fth_pe has not been synthesized at full size since H was changed, so its
 slack and cell count at list size 8 are not known. Instead we timed the two
