@@ -440,6 +440,45 @@ module tb_srch_model;
         "presented beat of the next batch ends batch 7");
   endtask
 
+  // First beats: TLAST on the first beat, unkept lanes without TLAST, and a
+  // short first beat cut by the next candidate index
+  task automatic test_first_beats();
+    fth_srch_ingest ingest;
+    fth_srch_batch batch;
+    fth_stream_beat_t beats[$];
+    fth_stream_beat_t beat;
+    fth_srch_desc desc;
+    int first;
+
+    desc = base_desc();
+    desc.add_candidate(AL_4, 4, 4'b0001);
+    batch  = make_batch(desc, 0);
+    ingest = new();
+    ingest.add_batch(batch);
+
+    push_cand(beats, 0, 0, 108, 1, 1);  // TLAST on the first beat
+    first = beats.size();
+    push_cand(beats, 0, 1, 216, 2);  // unkept lanes in the first beat
+    beats[first].keep = 16'h00FF;
+    push_cand(beats, 0, 2, 1728, 3, 1, 16'h7FFF);  // short first beat, cut
+    beat = beats.pop_back();
+    beat.last = 1'b0;
+    beats.push_back(beat);
+    push_cand(beats, 0, 3, 432, -7);  // good
+    push_cand(beats, 0, 9, 108, 0, 1);  // out of range, one beat
+    push_cand(beats, 0, 3, 432, 5, 1, 16'hFFFF);  // repeat, one beat
+    foreach (beats[i]) ingest.beat(beats[i]);
+
+    check(batch.llr_state[0] == LLR_BAD, "one-beat candidate fails");
+    check(batch.llr_state[1] == LLR_BAD, "first beat with unkept lanes fails the candidate");
+    check(batch.llr_state[2] == LLR_BAD, "short first beat cut by the next index fails");
+    check(batch.llr_state[3] == LLR_GOOD && batch.llrs[3].value[0] == -7,
+          "candidate after the cut stored");
+    check(ingest.llr_errors == 5 && ingest.ended_without_tlast == 0,
+          "five candidates logged, none ended");
+    check(ingest.dropped_malformed == 1 + 14 + 1 + 1 + 1, "malformed beats dropped");
+  endtask
+
   // DECODE THROUGH THE DECODER MODEL
   task automatic test_decode();
     fth_srch_desc desc;
@@ -498,6 +537,7 @@ module tb_srch_model;
     test_expansion();
     test_records();
     test_ingest();
+    test_first_beats();
     test_decode();
     $display("tb_srch_model: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_srch_model: failures");
