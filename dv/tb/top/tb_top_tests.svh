@@ -70,6 +70,7 @@ class fth_top_tests;
       "decerr": t_decerr();
       "late_llrs": t_late_llrs();
       "llr_errors": t_llr_errors();
+      "llr_first_beat": t_llr_first_beat();
       "abort": t_abort();
       "ingest_rate": t_ingest_rate();
       "ingest_levels": t_ingest_levels();
@@ -840,6 +841,209 @@ class fth_top_tests;
       end
     end
     check(next.done && next.status[13:10] == JOB_OK, "batch after the malformed one not OK");
+  endtask
+
+  // MALFORMED FIRST BEATS
+  // No candidate is shorter than the seven beats of AL 1, so a first beat
+  // with TLAST is malformed whatever its TKEEP, and so is a first beat without
+  // TLAST that leaves lanes unkept. Batch X ends on a one-beat candidate and
+  // must complete with no later beat. Y and Z are bound before their beats go
+  // out at full rate, and they meet on a one-beat candidate on each side. The
+  // DCIs of malformed candidates are taken out of the plans after their LLRs
+  // are made, so that check_sent looks only for the others.
+  localparam bit [11:0] REG_IRQ_STATUS = 12'h0E0;
+  localparam bit [11:0] REG_ERRLOG_STAT = 12'h140;
+  localparam bit [11:0] REG_ERRLOG_DATA0 = 12'h144;
+  localparam bit [11:0] REG_ERRLOG_POP = 12'h158;
+  localparam int LOG_LLR = 4;
+
+  // One beat of candidate c with the given TKEEP and TLAST
+  function void lone_beat(int seq, int c, int llr[], bit [LLR_LANES-1:0] keep, bit last,
+                          ref fth_stream_beat_t beats[$]);
+    fth_stream_beat_t beat;
+    env.traffic.cand_beats(seq, c, llr, beats, 1, keep);
+    beat = beats.pop_back();
+    beat.last = last;
+    beats.push_back(beat);
+  endfunction
+
+  // Every beat of candidate c, the first with lanes unkept
+  function void short_first(int seq, int c, int llr[], bit [LLR_LANES-1:0] keep,
+                            ref fth_stream_beat_t beats[$]);
+    int first;
+    first = beats.size();
+    env.traffic.cand_beats(seq, c, llr, beats);
+    beats[first].keep = keep;
+  endfunction
+
+  // Pops the error log and counts its LLR entries by batch sequence number
+  task llr_log(ref int by_seq[int], output int others);
+    bit [31:0] stat;
+    bit [31:0] word;
+    by_seq.delete();
+    others = 0;
+    for (int guard = 0; guard < 32; guard++) begin
+      env.read_reg(REG_ERRLOG_STAT, stat);
+      if (stat[4:0] == 0) break;
+      env.read_reg(REG_ERRLOG_DATA0, word);
+      if (word[3:0] != 4'(LOG_LLR)) others++;
+      else if (by_seq.exists(int'(word[31:16]))) by_seq[int'(word[31:16])]++;
+      else by_seq[int'(word[31:16])] = 1;
+      env.apb.write(REG_ERRLOG_POP, 32'h1);
+    end
+  endtask
+
+  function void check_llr_counts(int logged, int ended, int want_logged, string what);
+    check(logged == want_logged && ended == 0, $sformatf(
+          "%0s: ingest model counts %0d malformed and %0d ended candidates, test sent %0d and 0",
+          what,
+          logged,
+          ended,
+          want_logged
+          ));
+  endfunction
+
+  // Outcome of every hypothesis of the listed candidates
+  function void check_cands(fth_job job, int cands[], bit malformed, string what);
+    if (!job.done) return;
+    foreach (job.batch.hyps[h]) begin
+      int c;
+      fth_hyp_code_e want;
+      bit listed;
+      c = job.batch.hyps[h].cand;
+      listed = 1'b0;
+      foreach (cands[i]) if (cands[i] == c) listed = 1'b1;
+      if (!listed) continue;
+      want = malformed ? HYP_LLR_ERROR : HYP_DETECTED;
+      check(job.batch.observed[h] == want, $sformatf(
+            "%0s: hyp %0d of candidate %0d is %0s, expected %0s",
+            what,
+            h,
+            c,
+            job.batch.observed[h].name(),
+            want.name()
+            ));
+    end
+  endfunction
+
+  task t_llr_first_beat();
+    fth_job           job;
+    fth_job           pair      [2];
+    fth_job           next;
+    fth_stream_beat_t beats     [$];
+    int               seq;
+    int               spare     [];
+    int               log_count [int];
+    int               log_other;
+    int               logged;
+    int               dropped;
+    bit        [31:0] errors;
+    bit        [31:0] drops;
+    bit        [31:0] irq;
+    int               bad_x     [] = '{0, 2, 3, 4, 5, 8};
+    int               good_x    [] = '{1, 6, 7, 9};
+    int               bad_y     [] = '{2};
+    int               good_y    [] = '{0, 1};
+    int               bad_z     [] = '{1, 2};
+    int               good_z    [] = '{0};
+    env.begin_test();
+
+    // Batch X, candidates 0 to 9
+    env.host.submit(
+        level_batch(repeated('{AL_1, AL_1, AL_16, AL_2, AL_4, AL_8, AL_2, AL_1, AL_2, AL_4}, 1)),
+        job);
+    seq = job.batch.seq;
+    env.traffic.make_all_llrs(job.plan);
+    spare = new[E_PER_CCE];
+    foreach (spare[k]) spare[k] = env.rng.range(-32, 31);
+    lone_beat(seq, 0, job.plan.llr[0], last_keep_of_e(E_PER_CCE), 1'b1, beats);
+    env.traffic.cand_beats(seq, 1, job.plan.llr[1], beats);
+    lone_beat(seq, 3, job.plan.llr[3], 16'h0001, 1'b1, beats);
+    short_first(seq, 4, job.plan.llr[4], 16'h00FF, beats);
+    lone_beat(seq, 5, job.plan.llr[5], 16'h7FFF, 1'b0, beats);
+    env.traffic.cand_beats(seq, 6, job.plan.llr[6], beats);
+    env.traffic.cand_beats(seq, 7, job.plan.llr[7], beats);
+    lone_beat(seq, 7, spare, last_keep_of_e(E_PER_CCE), 1'b1, beats);
+    lone_beat(seq, 8, spare, '1, 1'b1, beats);
+    env.traffic.cand_beats(seq, 8, job.plan.llr[8], beats);
+    lone_beat(seq, 10, spare, '1, 1'b1, beats);
+    lone_beat(seq, 63, spare, 16'h0003, 1'b0, beats);
+    env.traffic.cand_beats(seq, 9, job.plan.llr[9], beats);
+    lone_beat(seq, 2, job.plan.llr[2], '1, 1'b1, beats);
+    env.llr.push(beats);
+    foreach (bad_x[i]) job.plan.tx[bad_x[i]] = null;
+    env.wait_done(timeout_for(10), "llr_first_beat X");
+
+    logged  = env.sb.ingest.llr_errors;
+    dropped = env.sb.ingest.dropped_malformed + env.sb.ingest.dropped_by_sequence;
+    check_llr_counts(logged, env.sb.ingest.ended_without_tlast, 10, "X");
+    check_cands(job, bad_x, 1'b1, "X");
+    check_cands(job, good_x, 1'b0, "X");
+    if (job.done) check_sent(job);
+    env.read_reg(REG_CNT_LLR_ERR, errors);
+    env.read_reg(REG_CNT_LLR_DROP, drops);
+    env.read_reg(REG_IRQ_STATUS, irq);
+    check(int'(errors) == logged, $sformatf("X: CNT_LLR_ERR %0d, expected %0d", errors, logged));
+    check(int'(drops) == dropped, $sformatf("X: CNT_LLR_DROP %0d, expected %0d", drops, dropped));
+    check(irq[2], "X: IRQ_STATUS.ERROR clear after LLR errors");
+    llr_log(log_count, log_other);
+    check(log_other == 0 && log_count.num() == 1 && log_count.exists(seq) &&
+              log_count[seq] == logged, $sformatf(
+          "X: error log holds %0d LLR entries of batch %0d and %0d others, expected %0d",
+          log_count.exists(seq) ? log_count[seq] : 0,
+          seq,
+          log_other,
+          logged
+          ));
+    $display("tb_top: llr_first_beat: X %0d LLR errors, %0d beats dropped", errors, drops);
+
+    // Y ends and Z starts on a one-beat candidate at full rate
+    env.llr.stall_percent = 0;
+    env.host.submit(level_batch(repeated('{AL_2, AL_4, AL_1}, 1)), pair[0]);
+    env.host.submit(level_batch(repeated('{AL_1, AL_2, AL_4}, 1)), pair[1]);
+    wait_accepted(2, "llr_first_beat Y and Z");
+    beats = {};
+    foreach (pair[i]) env.traffic.make_all_llrs(pair[i].plan);
+    seq = pair[0].batch.seq;
+    env.traffic.cand_beats(seq, 0, pair[0].plan.llr[0], beats);
+    env.traffic.cand_beats(seq, 1, pair[0].plan.llr[1], beats);
+    lone_beat(seq, 2, pair[0].plan.llr[2], last_keep_of_e(E_PER_CCE), 1'b1, beats);
+    seq = pair[1].batch.seq;
+    lone_beat(seq, 1, pair[1].plan.llr[1], '1, 1'b1, beats);
+    env.traffic.cand_beats(seq, 0, pair[1].plan.llr[0], beats);
+    short_first(seq, 2, pair[1].plan.llr[2], 16'h0FFF, beats);
+    env.llr.push(beats);
+    foreach (bad_y[i]) pair[0].plan.tx[bad_y[i]] = null;
+    foreach (bad_z[i]) pair[1].plan.tx[bad_z[i]] = null;
+    env.wait_done(timeout_for(6), "llr_first_beat Y and Z");
+    env.llr.stall_percent = 20;
+
+    check_llr_counts(env.sb.ingest.llr_errors - logged, env.sb.ingest.ended_without_tlast, 3,
+                     "Y and Z");
+    logged  = env.sb.ingest.llr_errors;
+    dropped = env.sb.ingest.dropped_malformed + env.sb.ingest.dropped_by_sequence;
+    check_cands(pair[0], bad_y, 1'b1, "Y");
+    check_cands(pair[0], good_y, 1'b0, "Y");
+    check_cands(pair[1], bad_z, 1'b1, "Z");
+    check_cands(pair[1], good_z, 1'b0, "Z");
+    foreach (pair[i]) if (pair[i].done) check_sent(pair[i]);
+    env.read_reg(REG_CNT_LLR_ERR, errors);
+    env.read_reg(REG_CNT_LLR_DROP, drops);
+    check(int'(errors) == logged, $sformatf("Y and Z: CNT_LLR_ERR %0d, expected %0d", errors, logged
+          ));
+    check(int'(drops) == dropped, $sformatf("Y and Z: CNT_LLR_DROP %0d, expected %0d", drops,
+                                            dropped));
+    llr_log(log_count, log_other);
+    check(log_other == 0 && log_count.num() == 2 &&
+              log_count.exists(pair[0].batch.seq) && log_count[pair[0].batch.seq] == 1 &&
+              log_count.exists(pair[1].batch.seq) && log_count[pair[1].batch.seq] == 2,
+          $sformatf("Y and Z: error log holds LLR entries of %0d batches and %0d others", log_count.num(),
+                    log_other));
+
+    // The next batch decodes as usual
+    env.submit(small_batch(), next);
+    env.wait_done(timeout_for(3), "llr_first_beat next");
+    check(next.done && next.status[13:10] == JOB_OK, "batch after the malformed first beats not OK");
   endtask
 
   // HOST ABORT UNDER LOAD
