@@ -3251,6 +3251,8 @@ illegal         12 illegal batches, 465 beats dropped
 decerr          2 batches with JOB_AXI_ERROR, the good batches after them
 late_llrs       stale beats of 4 failed batches dropped
 llr_errors      8 hypotheses with HYP_LLR_ERROR
+llr_first_beat  9 hypotheses with HYP_LLR_ERROR after malformed first beats,
+                the good candidates between them detected
 abort           JOB_ABORTED with 60 of 64 hypotheses aborted
 ingest_rate     99 % or 100 % of cycles with a beat taken in both batches
                 at every level, AL 1 to 16

@@ -77,6 +77,8 @@ is open with the specification owner:
   records and no summary.
 - A candidate whose first copy was malformed keeps ``HYP_LLR_ERROR``, and a
   later copy counts as a repeat.
+- A beat before the last of a candidate with a lane not kept makes the
+  candidate malformed, as a wrong beat count or last TKEEP does.
 
 Tests
 ~~~~~
@@ -97,9 +99,10 @@ hand-made descriptors, beats and decode results.
    * - ``tb_srch_model``
      - Descriptor and table packing, each legality rule and its boundary
        values, expansion order, record layout, ranking with ties and
-       duplicates, status fields, each ingest rule, one noiseless decode.
+       duplicates, status fields, each ingest rule, malformed first beats,
+       one noiseless decode.
      - ``interface.rst`` memory formats, legality, LLR ingest
-     - passes, 89 checks
+     - passes, 95 checks
    * - ``selfcheck``
      - APB driver, memory model, LLR driver and coded-bit sink against
        loopback partners, including read interleaving and error responses,
@@ -150,6 +153,24 @@ hand-made descriptors, beats and decode results.
        Their hypotheses are ``HYP_LLR_ERROR`` and CNT_LLR_ERR counts them.
      - ``interface.rst`` LLR ingest
      - passes on seed 1 (``make test-top_main``)
+   * - ``llr_first_beat``
+     - Malformed first beats. The smallest legal candidate is AL 1 in seven
+       beats, so a one-beat candidate is always malformed. Batch X streams
+       one-beat candidates at AL 1, 2 and 16 (last TKEEP right, one lane, all lanes), a first beat with
+       lanes unkept followed by the rest of its candidate, a short first
+       beat cut by the next index, a one-beat repeat of a good candidate, a
+       one-beat first copy followed by a good copy, and one-beat and short
+       out-of-range candidates, between good candidates of AL 1 to 4. X
+       ends on a one-beat candidate and must complete with no later beat.
+       Y and Z are bound first and sent at full rate, Y ending and Z
+       starting on a one-beat candidate. Records and statuses are checked
+       against the model, and CNT_LLR_ERR, CNT_LLR_DROP, IRQ_STATUS.ERROR
+       and the LLR entries of the error log against the model's counts.
+       Every good candidate, AL 1 ones included, is detected, and a batch
+       after them is ``JOB_OK``.
+     - ``interface.rst`` LLR ingest
+     - passes on seed 1 (``make test-top_main``) with 10 LLR errors and 49
+       dropped beats in X and 3 errors in Y and Z, and alone on seeds 2 to 8
    * - ``abort``
      - SRCH_ABORT while a 64-hypothesis batch decodes, then a good batch.
      - abort under load
