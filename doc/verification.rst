@@ -1690,7 +1690,8 @@ blocks only.
   (TKEEP or TLAST wrong). The first case cannot occur. Every value of the
   AL field gives a candidate of at least 7 beats (``al_beats``), so a first
   beat with TLAST is malformed and takes the second arm. Single arms at
-  lines 247, 263 and 281 of the same decision were missed as well.
+  lines 248, 264 and 282 of the same decision were missed as well (given
+  as 247, 263 and 281 in earlier notes).
 - ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
   frozen, which becomes a one-bit rate-1 leaf. We have not checked whether
   the walk can reach it.
@@ -1707,6 +1708,18 @@ blocks only.
   ``fth_ras`` (line 94) and ``fth_srch_prog`` (line 200). Every compile
   leaves W_HEAD, so the arm missed at ``fth_frz_walk`` line 179 is the wait
   there, which cannot happen inside fth_frz (see M02 under Mutants).
+
+The test ``llr_first_beat`` was written for the ``fth_llr_ingest`` points
+above and came after this run. We checked it in a ``tb_top`` build with
+line coverage on ``fth_llr_ingest.sv`` alone (every other file under
+``coverage_off``, the exclusions of that file kept), running
+``llr_first_beat`` with seed 1. Lines 304 to 311 were reached 9 times, and
+both arms of the TLAST choices at lines 282 and 312 and of the decision at
+line 292 were taken. At line 264 the arm for a transfer being discarded was
+taken, and the arm for a transfer being stored is taken by another test in
+the run above. Lines 298 to 300 stay unreached, as expected, and so does
+the arm at line 248, a beat ahead of ``P`` with no batch at the head. Line
+and branch figures of the whole run have not been measured again.
 
 An earlier run also missed an arm of the old ``fth_llr_load``, in which a
 load port waited for its siblings to gather. That code went with the
@@ -1920,6 +1933,12 @@ and 15 of system processor time, so two cores would need about 92 minutes
 if the parts kept both busy. That figure is worked out, not measured.
 That part alone then passed on the same machine, with the search tasks at
 43, 44, 109 and 24 seconds.
+
+``llr_first_beat`` came after that run and is the last test of
+``top_main``. On seed 1 it takes 6,765 of the group's 232,423 simulated
+cycles (2.9 %). In a plain ``tb_top`` build it ran in 3.2 CPU seconds
+alone, and the whole group in 125 CPU seconds (``make test-top_main``). We
+did not time it in the coverage build.
 
 Formal proofs
 -------------

@@ -248,11 +248,15 @@ last results:
   per row or beat, not RAMs behind a wrapper, because they are written or
   read in many rows per cycle. A flop upset between the check and the
   transfer is not detected.
-- Coverage points missed by every test: a malformed first beat in
-  `fth_llr_ingest`, a one-bit rate-1 leaf at stage 0 in `fth_frz_walk` (not
-  shown reachable), a leaf or header word arriving in `S_RUN` of
-  `fth_pe_seq`, and a few saturation arms (`doc/verification.rst`,
-  Coverage). Toggle coverage is not collected.
+- Coverage points missed by every test of the last whole coverage run: a
+  good first beat that is also the last of its candidate in
+  `fth_llr_ingest` (it cannot occur), a one-bit rate-1 leaf at stage 0 in
+  `fth_frz_walk` (not shown reachable), a leaf or header word arriving in
+  `S_RUN` of `fth_pe_seq`, and a few saturation arms. The malformed first
+  beats that run missed are reached by `llr_first_beat`, shown in a build
+  with coverage on `fth_llr_ingest` alone, and the whole run has not been
+  repeated since (`doc/verification.rst`, Coverage). Toggle coverage is not
+  collected.
 - The job-accounting proof covers the status path from the status requests
   to the producer index and the error log (`make formal`). The write
   engine's done rule is assumed there and checked only in simulation. For
