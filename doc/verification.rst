@@ -77,6 +77,8 @@ is open with the specification owner:
   records and no summary.
 - A candidate whose first copy was malformed keeps ``HYP_LLR_ERROR``, and a
   later copy counts as a repeat.
+- A beat before the last of a candidate with a lane not kept makes the
+  candidate malformed, as a wrong beat count or last TKEEP does.
 
 Tests
 ~~~~~
@@ -97,9 +99,10 @@ hand-made descriptors, beats and decode results.
    * - ``tb_srch_model``
      - Descriptor and table packing, each legality rule and its boundary
        values, expansion order, record layout, ranking with ties and
-       duplicates, status fields, each ingest rule, one noiseless decode.
+       duplicates, status fields, each ingest rule, malformed first beats,
+       one noiseless decode.
      - ``interface.rst`` memory formats, legality, LLR ingest
-     - passes, 89 checks
+     - passes, 95 checks
    * - ``selfcheck``
      - APB driver, memory model, LLR driver and coded-bit sink against
        loopback partners, including read interleaving and error responses,
@@ -150,6 +153,24 @@ hand-made descriptors, beats and decode results.
        Their hypotheses are ``HYP_LLR_ERROR`` and CNT_LLR_ERR counts them.
      - ``interface.rst`` LLR ingest
      - passes on seed 1 (``make test-top_main``)
+   * - ``llr_first_beat``
+     - Malformed first beats. The smallest legal candidate is AL 1 in seven
+       beats, so a one-beat candidate is always malformed. Batch X streams
+       one-beat candidates at AL 1, 2 and 16 (last TKEEP right, one lane, all lanes), a first beat with
+       lanes unkept followed by the rest of its candidate, a short first
+       beat cut by the next index, a one-beat repeat of a good candidate, a
+       one-beat first copy followed by a good copy, and one-beat and short
+       out-of-range candidates, between good candidates of AL 1 to 4. X
+       ends on a one-beat candidate and must complete with no later beat.
+       Y and Z are bound first and sent at full rate, Y ending and Z
+       starting on a one-beat candidate. Records and statuses are checked
+       against the model, and CNT_LLR_ERR, CNT_LLR_DROP, IRQ_STATUS.ERROR
+       and the LLR entries of the error log against the model's counts.
+       Every good candidate, AL 1 ones included, is detected, and a batch
+       after them is ``JOB_OK``.
+     - ``interface.rst`` LLR ingest
+     - passes on seed 1 (``make test-top_main``) with 10 LLR errors and 49
+       dropped beats in X and 3 errors in Y and Z, and alone on seeds 2 to 8
    * - ``abort``
      - SRCH_ABORT while a 64-hypothesis batch decodes, then a good batch.
      - abort under load
@@ -1669,7 +1690,8 @@ blocks only.
   (TKEEP or TLAST wrong). The first case cannot occur. Every value of the
   AL field gives a candidate of at least 7 beats (``al_beats``), so a first
   beat with TLAST is malformed and takes the second arm. Single arms at
-  lines 247, 263 and 281 of the same decision were missed as well.
+  lines 248, 264 and 282 of the same decision were missed as well (given
+  as 247, 263 and 281 in earlier notes).
 - ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
   frozen, which becomes a one-bit rate-1 leaf. We have not checked whether
   the walk can reach it.
@@ -1686,6 +1708,18 @@ blocks only.
   ``fth_ras`` (line 94) and ``fth_srch_prog`` (line 200). Every compile
   leaves W_HEAD, so the arm missed at ``fth_frz_walk`` line 179 is the wait
   there, which cannot happen inside fth_frz (see M02 under Mutants).
+
+The test ``llr_first_beat`` was written for the ``fth_llr_ingest`` points
+above and came after this run. We checked it in a ``tb_top`` build with
+line coverage on ``fth_llr_ingest.sv`` alone (every other file under
+``coverage_off``, the exclusions of that file kept), running
+``llr_first_beat`` with seed 1. Lines 304 to 311 were reached 9 times, and
+both arms of the TLAST choices at lines 282 and 312 and of the decision at
+line 292 were taken. At line 264 the arm for a transfer being discarded was
+taken, and the arm for a transfer being stored is taken by another test in
+the run above. Lines 298 to 300 stay unreached, as expected, and so does
+the arm at line 248, a beat ahead of ``P`` with no batch at the head. Line
+and branch figures of the whole run have not been measured again.
 
 An earlier run also missed an arm of the old ``fth_llr_load``, in which a
 load port waited for its siblings to gather. That code went with the
@@ -1899,6 +1933,12 @@ and 15 of system processor time, so two cores would need about 92 minutes
 if the parts kept both busy. That figure is worked out, not measured.
 That part alone then passed on the same machine, with the search tasks at
 43, 44, 109 and 24 seconds.
+
+``llr_first_beat`` came after that run and is the last test of
+``top_main``. On seed 1 it takes 6,765 of the group's 232,423 simulated
+cycles (2.9 %). In a plain ``tb_top`` build it ran in 3.2 CPU seconds
+alone, and the whole group in 125 CPU seconds (``make test-top_main``). We
+did not time it in the coverage build.
 
 Formal proofs
 -------------
