@@ -512,9 +512,9 @@ taken modulo 2^16 and read as signed:
 A held beat is never dropped. The port has a two-beat input register, so up
 to two beats of a batch that must wait are accepted before TREADY falls.
 
-A candidate whose beat count or last TKEEP does not match its E, or whose
-index is at or above CAND_COUNT, has its beats dropped and one LLR error
-logged. Its hypotheses resolve as HYP_LLR_ERROR. A repeated candidate index in
+A candidate whose beat count or last TKEEP does not match its E, that has
+a lane not kept in a beat before its last, or whose index is at or above
+CAND_COUNT, has its beats dropped and one LLR error logged. Its hypotheses resolve as HYP_LLR_ERROR. A repeated candidate index in
 one batch drops the repeat's beats and logs an LLR error, and the first copy
 decides the candidate's outcome, malformed or not. A change of candidate
 index without TLAST ends the earlier candidate as malformed. CNT_LLR_DROP

@@ -77,8 +77,6 @@ is open with the specification owner:
   records and no summary.
 - A candidate whose first copy was malformed keeps ``HYP_LLR_ERROR``, and a
   later copy counts as a repeat.
-- A beat before the last of a candidate with a lane not kept makes the
-  candidate malformed, as a wrong beat count or last TKEEP does.
 
 Tests
 ~~~~~
