@@ -1883,13 +1883,14 @@ variants of the rules were tried and not kept:
   ``older_latency`` and 1,092.8 on average for the younger one. It was not
   run at the top level.
 
-The engine's timing has not been run again after these rules. The younger
-frame's beat grant now also depends on the older frame's parked flag
+The younger frame's beat grant depends on the older frame's parked flag
 (sequencer state and fth_path's done, about three levels from flops), on
 the older frame's head op (decoded from the head registers of the
 instruction queue, see group H of the failing paths) and on the older
 frame's beat valid (two levels), all ahead of the grant multiplexer. In
 fth_path the done pick gains one multiplexer level before its register.
+Engine runs 5 and 6 of ``make synth DESIGN=fth_pe`` were made after these
+rules (see "Failing paths") and show no path through them among the worst.
 
 PE groups are not regrouped over fewer live paths. The cycle model shows the
 target met without it (see the latency budget), and stage 7 and 8 banks would
@@ -3608,9 +3609,10 @@ the 8 bank macros and 6 register files of the unit before both changes,
 where it now has 16 and 3.
 
 The fth_pe and fth_top rows predate groups F and G of the failing paths
-below. fth_pe with F and G is run 4 of the engine runs there. fth_top with
-four engines has not been synthesized again. No run of fth_pe, fth_top or
-fth_top_e1 has group H yet.
+below. fth_pe with F to H is run 6 of the engine runs there. fth_top with
+four engines has not been synthesized again, because its join and timing
+steps need 7 to 12 GB and could not run beside the layout runs on this
+machine.
 
 fth_top with one engine (``make synth DESIGN=fth_top_e1``, joined with the
 netlist of run 4) has 1,150,237 cells, 51 macros and 240,248 um2 (142,497
@@ -3628,7 +3630,7 @@ lost 0.11 ns.
 
 PRDATA and PSLVERR of fth_csr were then moved onto flops (see APB under
 fth_csr). ``make synth DESIGN=fth_csr`` on the sources before and after that
-change alone gave these figures. fth_top has not been synthesized with it.
+change alone gave these figures.
 
 ==========  =======  ==========  =========  ===================================
 fth_csr     cells    area (um2)  WC slack   worst path (cells of logic)
@@ -3640,6 +3642,16 @@ after       25,131   3,463       0.878 ns   i_paddr[2] to o_log_ready[2] (9)
 The new worst path is an ERRLOG_POP write, which frees a log slot in the
 same cycle and so reaches the grant of the error ports. No endpoint of
 either run has less than 0.3 ns.
+
+The latest run of both, on the RTL with group H and the registered APB read
+(``make synth DESIGN=fth_pe``, run 6, and ``make synth DESIGN=fth_top_e1
+SYNTH_TIMING=0`` with its timing step run on its own afterwards, the same
+script as the target's), gave fth_top_e1 1,196,390 cells, 48 macros and
+245,215 um2 (147,770 in cells). It meets 384 MHz at WC before placement
+with 0.414 ns and has no end under 0.3 ns. Its worst path is the engine's
+own, from the chunk select of fth_pe_core to an LLR flop. The shell
+synthesis took 51 min 36 s beside the engine run, and the timing step about
+3 minutes.
 
 ========  =======  ============  ======  =========  ========  ===========
 unit      cells    area (um2)    macros  WC slack   failing   run time
@@ -3824,6 +3836,9 @@ run    groups  cells    area (um2)    WC slack   failing   worst path (cells of 
 5      A to G  705,498  123,129       0.271 ns   0         ``u_prog/head_r[1]`` to   62 min 3 s
                                                            ``u_ptr/count_r[14]``
                                                            (46)
+6      A to H  738,090  126,610       0.414 ns   0         ``u_core/o_pe_chunk[0]``  51 min 27 s
+                                                           to a stage 3 LLR flop
+                                                           of frame 1 (47)
 =====  ======  =======  ============  =========  ========  ========================  ===========
 
 The worst path of run 3 ran from a stage 7 macro read through its SECDED
@@ -3845,8 +3860,12 @@ younger frame's grant. Its worst path and all 25 of its ends under 0.3 ns
 (0.271 to 0.299 ns) are on the same group, so the arbiter change did not
 make the engine slower before placement.
 
-fth_pe has not been synthesized at full size since H was changed, so its
-slack and cell count at list size 8 are not known. Instead we timed the two
+Run 6 has H. It meets 384 MHz with 0.414 ns before placement and has no
+end under 0.3 ns (``pre_place_margin.txt`` is empty). Its worst paths run
+from the chunk select register of fth_pe_core to the write enables of the
+stage 0 to 6 LLR flops, and the path group of H no longer shows among the
+ten worst. H costs 32,592 cells (4.6 %) against run 5, most of it the
+allocation of every stage in fth_pe_ptr. Before run 6 we timed the two
 changed modules alone at list size 8 with ``make synth DESIGN="fth_pe_ptr
 fth_pe_prog"``, once on this RTL and once on a copy of the RTL before H with
 the same two runs added. A module alone has the port budget of a whole unit

@@ -175,23 +175,15 @@ last results:
 ## Known issues
 
 - fth_top with four engines has not been synthesized since the engine's
-  fail paths were restructured, and its timing step needs about 12 GB of
-  memory. The engine alone met 384 MHz with 0.223 ns before placement
-  (`make synth DESIGN=fth_pe`, 705,241 cells), all 319 ends under 0.3 ns
-  on the path from the instruction queue head of `fth_pe_prog` to the slot
-  reference counts of `fth_pe_ptr`. That path has since been split with no
-  cycle of latency (Fathom-SCL design notes, "Failing paths", group H), at
-  about 28,600 more cells an engine by runs of the two changed modules
-  alone. The engine has not been synthesized at full size again, so its new
-  slack and cell count are not known. fth_top with
-  one engine (`make synth DESIGN=fth_top_e1`, 1,151,845 cells, before the
-  LLR sub-banks) met it with 0.163 ns, on the APB read from `i_paddr` to
-  `o_prdata`, which had 0.274 ns in the run before; the cause of the
-  difference was not looked into. PRDATA and PSLVERR of fth_csr now come
-  from flops loaded at the setup edge, and fth_top has not been synthesized
-  with that change. The beat arbiter of `fth_pe_core` and the
-  split issue of `fth_path` have changed since those runs (the older frame
-  first), and their timing has not been run again.
+  fail paths were restructured, because its join and timing steps need 7 to
+  12 GB and could not run beside the layout runs. The one-engine top level
+  stands for it: `make synth DESIGN=fth_top_e1` on today's RTL (timing step
+  run on its own after a `SYNTH_TIMING=0` run) meets 384 MHz before
+  placement with 0.414 ns and no end under 0.3 ns, 1,196,390 cells, and the
+  engine alone (`make synth DESIGN=fth_pe`, 738,090 cells) with the same
+  0.414 ns. The instruction queue head to slot count path of the engine was
+  split (design notes, "Failing paths", group H, about 32,600 cells an
+  engine) and the APB read path of fth_csr was put on flops.
 - Layout (`make pnr`) is unfinished after two rounds of runs. Only fth_ras
   has a finished layout. The leaf statistics and eight-key sort
   (`fth_pe_leaf`, 56,809 cells at list size 8) ran twice and both runs
@@ -225,12 +217,6 @@ last results:
   boundary is timed only before placement, because each run gives 0.75 of
   the period to its own part (`doc/design.rst`, "Layout").
 - PE regrouping while fewer than eight paths live is not built.
-- The engine's timing has not been run again since the older frame was
-  given the macros and fth_path first (Fathom-SCL design notes, "Older
-  frame first"). The younger frame's beat grant now also depends on the
-  older frame's parked flag, head op and beat valid, two to three levels
-  ahead of the grant multiplexer. The head op now comes from the head
-  registers of the instruction queue.
 - With the older frame first, the engine-bound runs are slower, although
   far inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220
   before, `make test-top_perf`) and 4,793 in throughput (4,510 before,
