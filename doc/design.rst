@@ -4271,6 +4271,7 @@ run       cells   area       util.   macros  WC setup   WC hold    BC setup   BC
                   (um2)
 ========  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
 fth_ras   5,533   708.0      40.7 %  0       +1.121 ns  +0.030 ns  +1.562 ns  +0.054 ns  0    1 h 20 min
+fth_path  29,353  3,564.4    41.7 %  0       +0.721 ns  +0.039 ns  +1.073 ns  +0.051 ns  0    2 h 8 min
 ========  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
 
 - fth_ras: the worst setup path at both corners runs from ``i_wdog_scale``
@@ -4280,6 +4281,14 @@ fth_ras   5,533   708.0      40.7 %  0       +1.121 ns  +0.030 ns  +1.562 ns  +0
   was resumed from the global route with ``LAYOUT_RESUME=1`` and two
   threads instead of four. The routing step then took 71 minutes and the
   rest of the flow 9 minutes.
+- fth_path: the worst setup path at WC runs from an ancestor register of
+  the split candidates to the sort compare register ``s1_lt_r``, and at BC
+  from ``i_node_frame`` to ``o_node_ready``. The worst hold paths are
+  ``i_node_mag`` into a candidate magnitude register at WC and the hold
+  loop of ``s1_lt_r`` at BC. The run took the RTL of the last landing, whose
+  fth_path is today's, on a machine that ran two synthesis runs, a second
+  layout and simulation beside it. Detailed routing took 61 minutes with
+  four threads and peaked at 9.5 GB.
 
 These runs have not finished and have no figures of the routed design:
 
