@@ -1298,10 +1298,14 @@ figure these tests use.
 Results
 ~~~~~~~
 
-The netlist of this round was made from the RTL with the LLR sub-banks and
-before the two resets below (``make synth DESIGN=fth_pe SYNTH_TIMING=0``
-and ``make synth DESIGN=fth_top_e1 SYNTH_TIMING=0 SYNTH_PART_WAIT=90`` side
-by side, 68 and 70 minutes on a loaded machine).
+The first netlist was made from the RTL with the LLR sub-banks and before
+the two resets below (``make synth DESIGN=fth_pe SYNTH_TIMING=0`` and ``make
+synth DESIGN=fth_top_e1 SYNTH_TIMING=0 SYNTH_PART_WAIT=90`` side by side, 68
+and 70 minutes on a loaded machine). The second was made from the RTL with
+both resets and the older-frame rules of the engine (``make synth
+DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1``). In the second the
+stack depth and the 2,080 row-bank and parity flops are mapped with a
+synchronous reset.
 
 ======================  ====================  ==================================
 target                  design                result
@@ -1312,17 +1316,29 @@ target                  design                result
                                               difference
 ``make netlist-rtl``    one-engine RTL with   passed, with the same figures
                         both resets
-``make netlist-test``   netlist of that RTL   FAILED: AWVALID X from cycle
+``make netlist-rtl``    one-engine RTL with   passed: scrub done 2,053 cycles
+                        both resets and the   after release, 3,889 of 3,891
+                        older-frame rules     trace cycles compared with no
+                                              difference
+``make netlist-test``   first netlist         FAILED: AWVALID X from cycle
                                               2,204, WVALID from 2,205, CB
                                               TVALID from 2,209, where the RTL
                                               has 0. 5,193 mismatches in 3,921
                                               compared cycles, 1,186 s in
                                               Icarus
-``make netlist-reset``  netlist of that RTL   not run, for lack of time
+``make netlist-reset``  first netlist         not run, for lack of time
+``make netlist-test``   second netlist        FAILED to build: the Icarus
+                                              compile was ended by the kernel
+                                              for lack of memory at 7.8 GB
+``make netlist-reset``  second netlist        not run, for lack of memory
 ======================  ====================  ==================================
 
-The failure is the same as on the netlist before the LLR sub-banks. Neither
-test has been run on a netlist of the RTL with the resets.
+The failure on the first netlist is the same as on the netlist before the
+LLR sub-banks. Neither test has run to its end on a netlist with the
+resets. The Icarus compile of the netlist needs well over 8 GB. A compile
+of the scratch copy below, whose watch adds about 6 % to the compiled
+size, had reached 12 GB when it was stopped. A replay run needs about
+4.3 GB.
 
 Tracing the X
 ~~~~~~~~~~~~~
@@ -1385,11 +1401,33 @@ every walk. In the netlist the clear of bit 1 is an OA21 whose inputs
 include bit 0 of the old depth, so the X of power-up survived it. It is the
 same kind of fault as the row banks, and fth_frz_walk now clears the depth
 at reset as well. ``make test-frz`` and the lint of fth_frz passed after the
-change. The replay of the scratch copy with both sets of flops forced to 0
-through reset was stopped at cycle 1,185 for lack of time, before the
-cycles of interest, and no netlist of the RTL with both changes has been
-made or simulated. ``make lint`` passed before the change to fth_frz_walk,
-and only the fth_frz lint (Verilator and slang) was run after it.
+change.
+
+A third replay of the scratch copy, with both sets of flops forced to 0
+through reset and the watch on every net of the fth_top module, went past
+cycle 2,270. Every handshake output, PREADY, PSLVERR and the interrupt were
+known in every cycle up to cycle 2,504, where the run was stopped to free
+memory for other jobs on the machine. Three later attempts to run it to
+the end were stopped, or ended by the kernel, for lack of memory before
+cycle 450, so no run of the scratch copy has reached the end of the trace. Up to cycle 2,504 the
+watch showed X in these flops, and none of them reached a port:
+
+- ``prog_ok_r`` and ``llr_ok_r`` of search slot 0 for the 61 hypothesis
+  entries beyond the batch, from cycles 2,128 and 2,152. Their program
+  index (``prog_r``) and candidate (``cand_r``) are never written, so the
+  compare that sets them is X. The ready vector masks them with ``pend_r``,
+  which is reset and stays 0 for those entries.
+- ``active_bank_r`` and ``active_rows_r`` of fth_enc_xform, from cycle
+  2,198. When the last frame finishes they take the bank and size of the
+  empty job-table entry at the head. They are loaded again by the next
+  drain request before they are read.
+- the load and program request payloads of the engine, from cycle 2,414,
+  while both request valids stayed 0. They follow the LLR read data of an
+  idle bank whose address was X.
+
+We made no RTL change for these, because each is masked or loaded again
+before a control decision uses it. ``make lint`` passed on the RTL with
+both resets and the older-frame rules.
 
 Coverage
 --------
