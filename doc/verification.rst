@@ -1327,18 +1327,26 @@ target                  design                result
                                               compared cycles, 1,186 s in
                                               Icarus
 ``make netlist-reset``  first netlist         not run, for lack of time
-``make netlist-test``   second netlist        FAILED to build: the Icarus
-                                              compile was ended by the kernel
-                                              for lack of memory at 7.8 GB
-``make netlist-reset``  second netlist        not run, for lack of memory
+``make netlist-test``   second netlist        FAILED: AWVALID X from cycle
+                                              2,527, WVALID from 2,528, where
+                                              the RTL has 0. 2,752 mismatches
+                                              in 3,889 compared cycles,
+                                              1,066 s in Icarus
+``make netlist-reset``  second netlist        not run: its compile was stopped
+                                              for lack of memory
 ======================  ====================  ==================================
 
 The failure on the first netlist is the same as on the netlist before the
-LLR sub-banks. Neither test has run to its end on a netlist with the
-resets. The Icarus compile of the netlist needs well over 8 GB. A compile
-of the scratch copy below, whose watch adds about 6 % to the compiled
-size, had reached 12 GB when it was stopped. A replay run needs about
-4.3 GB.
+LLR sub-banks. On the second netlist every compared output equals the
+RTL's up to cycle 2,526. That includes the coded-bit frame (CB TVALID in
+cycles 2,214 to 2,223 of the RTL) and the AXI write that follows it
+(AWVALID at 2,228), where the first netlist had X. AWVALID then goes X
+during the decode of the search batch, 320 cycles before the RTL writes
+its first record (2,847). That X has not been traced.
+
+The Icarus compile of the netlist needs more than 11 GB, and a first
+attempt was ended by the kernel for lack of memory at 7.8 GB. A replay run
+needs about 4.3 GB.
 
 Tracing the X
 ~~~~~~~~~~~~~
