@@ -161,16 +161,14 @@ which runs have not finished.
 The gate-level tests use the netlist of `fth_top_e1`: fth_top with one
 engine (`NUM_ENGINES = 1`), synthesized from the same RTL as the four-engine
 build and joined with the fth_pe netlist of the same run. The last netlist
-was made from the RTL with the LLR sub-banks, without the timing step
-(`make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`), and before the two resets
-below, so it does not hold today's fth_enc_xform and fth_frz_walk. Its
-last results:
+was made from today's RTL (`make synth DESIGN=fth_pe` and `make synth
+DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
 
 | target | check | last result |
 |---|---|---|
-| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | not run on the last netlist; on the netlist before the sub-banks it passed, every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release |
-| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | FAILED: AWVALID, WVALID and the coded-bit TVALID are X from cycles 2,204, 2,205 and 2,209 where the RTL has 0, 5,193 mismatches in 3,921 compared cycles (1,186 s in Icarus) |
-| `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed on today's RTL: scrub done 2,053 cycles after release, 3,921 of 3,923 trace cycles compared with no difference |
+| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | not run on the last netlist, because its Icarus compile needs about 12 GB and could not run beside the other jobs; on the netlist before the LLR sub-banks it passed, every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release |
+| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | FAILED: the coded-bit frame and the first AXI write now match the RTL, but AWVALID is X from cycle 2,527 and WVALID from 2,528 where the RTL has 0, 2,752 mismatches in 3,889 compared cycles (1,122 s in Icarus, 12 GB for the compile) |
+| `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed on the RTL before the engine's head registers and the registered APB read: scrub done 2,053 cycles after release, 3,889 of 3,891 trace cycles compared with no difference |
 
 ## Known issues
 
@@ -238,12 +236,12 @@ last results:
   minutes. That is worked out, not measured (Fathom-SCL verification, "Run
   time in CI").
 - The replay of `net_smoke` on the `fth_top_e1` netlist (`make
-  netlist-test`) fails: AWVALID, WVALID and the coded-bit TVALID are X from
-  cycles 2,204, 2,205 and 2,209. The X came from flops that had no reset
-  and whose mapped logic keeps an X through their first write or clear: the
-  row banks of fth_enc_xform and the stack depth of fth_frz_walk. Both are
-  now cleared at reset, but no netlist of that RTL has been simulated, and
-  no run got past cycle 2,270, so later X sources may remain (Fathom-SCL
+  netlist-test`) fails. With the row banks of fth_enc_xform and the stack
+  depth of fth_frz_walk cleared at reset, the coded-bit frame and the first
+  AXI write match the RTL, but AWVALID is X from cycle 2,527 and WVALID
+  from 2,528, during the decode of the search batch and 320 cycles before
+  the RTL's first record write. The source of that X has not been found,
+  and `make netlist-reset` has not been run on this netlist (Fathom-SCL
   verification, "Gate-level tests").
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128,
   because its lane group spans at most two short columns of the interleaver
