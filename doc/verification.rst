@@ -1324,7 +1324,10 @@ and 70 minutes on a loaded machine). The second was made from the RTL with
 both resets and the older-frame rules of the engine (``make synth
 DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1``). In the second the
 stack depth and the 2,080 row-bank and parity flops are mapped with a
-synchronous reset.
+synchronous reset. The third was made from the RTL with the head registers
+of the engine's instruction queue and the registered APB read of fth_csr
+(``make synth DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1
+SYNTH_TIMING=0``).
 
 ======================  ====================  ==================================
 target                  design                result
@@ -1353,6 +1356,14 @@ target                  design                result
                                               1,066 s in Icarus
 ``make netlist-reset``  second netlist        not run: its compile was stopped
                                               for lack of memory
+``make netlist-test``   third netlist         FAILED, the same as the second:
+                                              AWVALID X from cycle 2,527,
+                                              WVALID from 2,528, 2,752
+                                              mismatches in 3,889 compared
+                                              cycles, 1,122 s in Icarus, 12 GB
+                                              peak in the compile
+``make netlist-reset``  third netlist         not run, for lack of memory
+                                              beside the other jobs
 ======================  ====================  ==================================
 
 The failure on the first netlist is the same as on the netlist before the
