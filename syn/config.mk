@@ -92,8 +92,8 @@ fth_llr_bank_MACROS := fakeram7_256x256
 # core is sized at 30 % (about 99 um).
 fth_llr_bank_UTILIZATION := 30
 # fth_pe_ports has 1,099 pins on about 900 cells, more than the edge of a
-# core at 40 % can hold, so its core is sized at 18 %.
-fth_pe_ports_UTILIZATION := 18
+# core at 40 % can hold, so its core is sized at 14 %.
+fth_pe_ports_UTILIZATION := 14
 fth_frz_mask_LIST := rtl/fth_frz.f
 fth_frz_crc_LIST := rtl/fth_frz.f
 fth_frz_walk_LIST := rtl/fth_frz.f
