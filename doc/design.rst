@@ -4266,13 +4266,17 @@ are several times those of an idle machine. The run time is the sum of the
 flow's steps. The area is the LEF area of the cells and macros, and the
 utilization is that area over the core.
 
-========  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
-run       cells   area       util.   macros  WC setup   WC hold    BC setup   BC hold    DRC  run time
-                  (um2)
-========  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
-fth_ras   5,533   708.0      40.7 %  0       +1.121 ns  +0.030 ns  +1.562 ns  +0.054 ns  0    1 h 20 min
-fth_path  29,353  3,564.4    41.7 %  0       +0.721 ns  +0.039 ns  +1.073 ns  +0.051 ns  0    2 h 8 min
-========  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
+==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
+run             cells   area       util.   macros  WC setup   WC hold    BC setup   BC hold    DRC  run time
+                        (um2)
+==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
+fth_ras         5,533   708.0      40.7 %  0       +1.121 ns  +0.030 ns  +1.562 ns  +0.054 ns  0    1 h 20 min
+fth_path        29,353  3,564.4    41.7 %  0       +0.721 ns  +0.039 ns  +1.073 ns  +0.051 ns  0    2 h 8 min
+fth_llr_ingest  5,462   754.3      42.4 %  0       +0.068 ns  +0.025 ns  +0.689 ns  +0.050 ns  0    18 min
+fth_llr_bank    1,483   2,974.2    30.4 %  1       +0.887 ns  +0.077 ns  +1.296 ns  +0.047 ns  0    9 min
+fth_pe_seq      3,694   443.3      49.7 %  0       +0.693 ns  +0.015 ns  +1.002 ns  +0.041 ns  0    11 min
+fth_pe_restart  2,050   267.4      48.1 %  0       +1.056 ns  +0.038 ns  +1.177 ns  +0.050 ns  0    9 min
+==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
 
 - fth_ras: the worst setup path at both corners runs from ``i_wdog_scale``
   to the watchdog limit registers, and the worst WC hold path from
@@ -4289,6 +4293,21 @@ fth_path  29,353  3,564.4    41.7 %  0       +0.721 ns  +0.039 ns  +1.073 ns  +0
   fth_path is today's, on a machine that ran two synthesis runs, a second
   layout and simulation beside it. Detailed routing took 61 minutes with
   four threads and peaked at 9.5 GB.
+- fth_llr_ingest: the worst setup path at both corners runs from
+  ``i_beat`` to ``o_wr``, through the unit from port to port, so it has
+  half the period under the port budget. Before placement it had 0.322 ns,
+  and placement took all but 0.068 ns of it. In fth_llr the beat comes from
+  the skid register and the write goes to a staging register, so the path
+  has more room inside the unit than in this run.
+- fth_llr_bank, fth_pe_seq and fth_pe_restart: the worst setup paths are a
+  macro read to ``o_rdata``, ``i_instr`` to ``o_beat`` and
+  ``i_restart_valid`` to ``o_dp_disp_valid``. Every worst hold path is a
+  port into a register or a register onto itself, at +0.015 ns to
+  +0.077 ns.
+- The runs of this round took the RTL of the last landing (fth_path) or
+  today's RTL (the others) with two threads (four for fth_path), on a
+  machine that ran synthesis, simulation and a second layout beside them.
+  Each small run peaked at 1.6 to 2.4 GB.
 
 These runs have not finished and have no figures of the routed design:
 
