@@ -4276,6 +4276,8 @@ fth_llr_ingest  5,462   754.3      42.4 %  0       +0.068 ns  +0.025 ns  +0.689 
 fth_llr_bank    1,483   2,974.2    30.4 %  1       +0.887 ns  +0.077 ns  +1.296 ns  +0.047 ns  0    9 min
 fth_pe_seq      3,694   443.3      49.7 %  0       +0.693 ns  +0.015 ns  +1.002 ns  +0.041 ns  0    11 min
 fth_pe_restart  2,050   267.4      48.1 %  0       +1.056 ns  +0.038 ns  +1.177 ns  +0.050 ns  0    9 min
+fth_llr_stage   3,615   861.3      44.1 %  3       +0.840 ns  +0.013 ns  +1.276 ns  +0.018 ns  0    14 min
+fth_pe_ports    1,599   139.6      21.5 %  0       +0.673 ns  +0.096 ns  +0.992 ns  +0.059 ns  0    6 min
 ==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
 
 - fth_ras: the worst setup path at both corners runs from ``i_wdog_scale``
@@ -4299,11 +4301,15 @@ fth_pe_restart  2,050   267.4      48.1 %  0       +1.056 ns  +0.038 ns  +1.177 
   and placement took all but 0.068 ns of it. In fth_llr the beat comes from
   the skid register and the write goes to a staging register, so the path
   has more room inside the unit than in this run.
-- fth_llr_bank, fth_pe_seq and fth_pe_restart: the worst setup paths are a
-  macro read to ``o_rdata``, ``i_instr`` to ``o_beat`` and
-  ``i_restart_valid`` to ``o_dp_disp_valid``. Every worst hold path is a
-  port into a register or a register onto itself, at +0.015 ns to
-  +0.077 ns.
+- fth_llr_bank, fth_llr_stage, fth_pe_seq, fth_pe_restart and
+  fth_pe_ports: the worst setup paths are a macro read to ``o_rdata`` or
+  ``o_err_uncorr``, ``i_instr`` to ``o_beat``, ``i_restart_valid`` to
+  ``o_dp_disp_valid`` and ``i_frame_res_valid`` to ``o_res``. Every worst
+  hold path is a port into a register, a register onto itself or a
+  register into a macro input, at +0.013 ns to +0.096 ns.
+- fth_pe_ports has 1,099 pins on about 1,000 cells. At 40 % and then 18 %
+  utilization the flow's pin placer found too few places on the core edge
+  and stopped, so the run is sized at 14 % (``fth_pe_ports_UTILIZATION``).
 - The runs of this round took the RTL of the last landing (fth_path) or
   today's RTL (the others) with two threads (four for fth_path), on a
   machine that ran synthesis, simulation and a second layout beside them.
@@ -4328,13 +4334,23 @@ These runs have not finished and have no figures of the routed design:
   13.7 GB and 20 % of the first pass, while the tests of other work used
   most of the remaining memory. Neither run has a DRC count or a corner
   report, so the leaf sort has no finished layout.
-- ``fth_path``, ``fth_csr`` and ``fth_dma`` were started in the first
-  round, with ``fth_llr`` and ``fth_pe_wide_mem`` queued behind them, and
-  ``fth_csr`` again in the second, which was stopped in placement to leave the cores to
-  ``fth_pe_leaf``. In the first round ``fth_path`` reached detailed routing
-  with no setup or hold violation after the repairs of global routing.
+- ``fth_csr`` was started three times. The first two were stopped, in
+  the first and second rounds, to leave the machine to other runs. The
+  third, on today's RTL with the registered APB read, reached detailed
+  routing, and the kernel ended it for lack of memory at 8.9 GB, 90 % into
+  the first pass with 1,911 violations left, while a whole CI run went on
+  beside it. It has no DRC count or corner report.
+- ``fth_crc_buf`` (18,449 cells before placement) reached detailed routing
+  on the RTL of the last landing, whose fth_crc_buf is today's. It was
+  stopped by hand in the second pass, after 95 minutes of routing at
+  6.7 GB with two threads and about 9,000 violations left, to free memory
+  for the gate-level tests.
+- ``fth_pe_ptr`` and ``fth_pe_prog`` were started on today's RTL and had
+  not finished when the session's jobs ended. ``fth_dma`` and
+  ``fth_pe_wide_mem`` were queued behind them. ``fth_dma`` was started in
+  the first round and did not finish.
 
-The runs of ``fth_crc_buf``, ``fth_crc_proof``, ``fth_pe_frame_proof``,
-``fth_pe_core_proof``, the fth_llr runs, the engine modules at list size 8
-and the submodules of fth_frz, fth_srch, fth_enc and fth_rm have not been
-started.
+The runs of ``fth_crc_proof``, ``fth_pe_frame_proof``,
+``fth_pe_core_proof``, ``fth_llr_load_window4``, ``fth_pe_decide``,
+``fth_pe_array``, ``fth_pe_bits`` and of the submodules of fth_frz,
+fth_srch, fth_enc and fth_rm have not been started.
