@@ -148,13 +148,15 @@ seed 1.
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
 The synthesis figures of every unit are in `doc/design.rst` ("Synthesis").
-fth_ras is placed and routed, with every net routed, no router DRC
+Seven layout runs are finished, each with every net routed, no router DRC
 violation and positive setup and hold slack at WC and BC (`make pnr
-DESIGN=fth_ras`). No other unit has a finished layout yet. Units of up to
-about 40,000 cells are runs of their own, and larger units are laid out at
-the proof size of `fth_pkg` or by their submodules. `doc/design.rst`
-("Layout") says which run stands for which unit, what each leaves out and
-which runs have not finished.
+DESIGN=<run>`): fth_ras, fth_path (the metric update and split loop at list
+size 8), and the LLR ingest, one LLR sub-bank, the LLR staging, and the
+engine's sequencer, restart and port modules. Units of up to about 40,000
+cells are runs of their own, and larger units are laid out at the proof
+size of `fth_pkg` or by their submodules. `doc/design.rst` ("Layout") says
+which run stands for which unit, what each leaves out and which runs have
+not finished.
 
 ## Gate-level tests
 
@@ -182,21 +184,22 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   0.414 ns. The instruction queue head to slot count path of the engine was
   split (design notes, "Failing paths", group H, about 32,600 cells an
   engine) and the APB read path of fth_csr was put on flops.
-- Layout (`make pnr`) is unfinished after two rounds of runs. Only fth_ras
-  has a finished layout. The leaf statistics and eight-key sort
+- Layout (`make pnr`) is unfinished. Seven runs are finished and pass
+  (see Measured results). The leaf statistics and eight-key sort
   (`fth_pe_leaf`, 56,809 cells at list size 8) ran twice and both runs
   reached detailed routing with setup and hold met after global routing
   (best +0.006 ns setup and +0.048 ns hold at WC, 64,017 cells, 43 %
-  utilization). The first was stopped half way through the first routing
-  pass on a heavily loaded machine, and the kernel ended the second for lack
-  of memory at 13.7 GB, 20 % into that pass, so the leaf sort has no DRC
-  count or corner report. The runs of
-  fth_path, fth_csr and fth_dma were started in the first round, with
-  fth_llr and fth_pe_wide_mem queued behind them, and fth_csr again in the
-  second, and none finished. The runs of fth_crc_buf, fth_crc_proof, the
-  submodules of fth_llr, the engine modules at list size 8, the proof-size
-  frame and core, and the submodules of fth_frz, fth_srch, fth_enc and
-  fth_rm have never been started.
+  utilization), but neither finished: the first was stopped on a heavily
+  loaded machine and the kernel ended the second for lack of memory at
+  13.7 GB, so the leaf sort has no DRC count or corner report. fth_csr
+  (about 25,000 cells) was started three times and the kernel ended the
+  third in detailed routing at 8.9 GB, beside a CI run. fth_crc_buf was
+  stopped in detailed routing to free memory, and fth_dma, fth_pe_ptr and
+  fth_pe_prog have not finished. The runs of fth_crc_proof, the proof-size
+  frame and core, the fth_llr load ports, the engine's decide, array and
+  bit-memory modules, fth_pe_wide_mem and the submodules of fth_frz,
+  fth_srch, fth_enc and fth_rm have never finished or never started. A run
+  of 25,000 to 30,000 cells needs 9 to 10 GB in detailed routing.
 - Some logic has no layout run at its shipped size. The load ports of
   fth_llr (59,157 cells) are laid out with a window of four words, which
   shortens their worst path from 41 to 34 cells of logic. The partial sums
