@@ -1361,7 +1361,7 @@ RTL's up to cycle 2,526. That includes the coded-bit frame (CB TVALID in
 cycles 2,214 to 2,223 of the RTL) and the AXI write that follows it
 (AWVALID at 2,228), where the first netlist had X. AWVALID then goes X
 during the decode of the search batch, 320 cycles before the RTL writes
-its first record (2,847). That X has not been traced.
+its first record (2,847). Its trace is given in "Tracing the X" below.
 
 The Icarus compile of the netlist needs more than 11 GB, and a first
 attempt was ended by the kernel for lack of memory at 7.8 GB. A replay run
@@ -1455,6 +1455,65 @@ watch showed X in these flops, and none of them reached a port:
 We made no RTL change for these, because each is masked or loaded again
 before a control decision uses it. ``make lint`` passed on the RTL with
 both resets and the older-frame rules.
+
+The X on the second netlist was traced on the compiled replay of ``make
+netlist-test`` itself, with the port trace of the same RTL cut after cycle
+2,619 and the netlist unchanged. An Icarus compile with the watch included
+needs about 12 GB, which the machine did not have, so the watch was loaded
+instead as a VPI module into ``vvp``. It registers a value-change callback
+on every net of fth_top and of every module of the engine netlist (1,207,720
+nets), and after each falling clock edge it logs the nets that turned X or
+known, in the same form as the include. The run reached cycle 2,610 in about
+8 minutes at 4.3 GB, and the first mismatches (AWVALID at 2,527, WVALID at
+2,528) were those of ``make netlist-test``. The walk back from AWVALID gives
+one chain, which enters fth_top through the engine's result port:
+
+=====  ==========================================================
+cycle  flop that turned X
+=====  ==========================================================
+2,483  ``u_crc.g_buffer[0].u_buffer.entry_r``, entry 2, value bit 20,
+       written from the CRC entry port of fth_crc_buf in the cycle before
+2,496  the same bit in entry 1, then in entry 0 (the head) at 2,510,
+       as the buffer pops
+2,520  ``u_crc.upd_error_r``, the parity error of the head
+2,521  ``u_crc.o_node_err``
+2,522  ``g_frame[0].u_frame.u_seq.state_r`` bit 3, bits 1 and 0 at
+       2,522 and 2,523
+2,523  ``o_res_valid`` and ``o_res`` bits 191 and 192 of fth_pe
+2,524  ``u_srch.u_rec.o_resolve_code`` bits 2 and 3, then
+       ``u_srch.u_rec.state_r`` at 2,525
+2,526  ``u_dma.u_wr.cur_valid_r``
+2,527  ``u_dma.u_wr.aw_valid_r`` (AWVALID), WVALID one cycle later
+=====  ==========================================================
+
+In cycle 2,482 the CRC entry port of both buffers (``i_entry`` of fth_crc)
+was X in 124 of its 128 bits. The four bits walked back (0, 50, 84 and
+127) come, through logic only, from the entry flops of the program word
+queue of frame 1 (``g_frame[1].u_frame.u_prog.u_words.entry_r``), which have
+no reset and had not been written since power-up. fth_pe takes that port
+from the frame named by ``entry_frame``, and frame 1 had not yet been given
+a program. The other X input of the entry, ``pop_count_r`` of the buffer
+(no reset, first loaded at cycle 2,494), is masked in the RTL and in the
+netlist, because no pop was pending and the selects that it feeds stayed
+known. The push valids, the count and the clear of the buffer were known in
+that cycle as well, and the mapped write of entry 2 still passed the X of
+lanes 0 and 2. The watch logs whether a net is X,
+not its value, so this run cannot tell whether that select was a push of
+the RTL into a slot beyond the kept entries, or a select that the RTL holds
+off. A second input of the sequencer state went X in the same cycles:
+``g_frame[0].u_frame.u_llr.o_rd_err`` at 2,522, from LLR chunk flops of
+slot 5, stage 3 that had never been written.
+
+The cause is of the same kind as the two before. The program word queue
+holds no reset, and the CRC entry port carries the words of an idle frame.
+We propose to clear the entries of the program word queue
+(``fth_pe_fifo`` in ``fth_pe_prog``, 4 entries of 129 bits a frame) at
+reset, as was done for the row banks and the stack depth, because the X then never
+reaches the port whichever frame it names. Gating the port with the lane
+valids in fth_pe would also keep the X out of the buffers, but it would
+hide a real write of a stale word if the select above is one. The LLR
+branch needs the value of the read enable in that cycle before a change is
+chosen. Neither change has been made, and no netlist of it has been run.
 
 Coverage
 --------
