@@ -243,9 +243,15 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   depth of fth_frz_walk cleared at reset, the coded-bit frame and the first
   AXI write match the RTL, but AWVALID is X from cycle 2,527 and WVALID
   from 2,528, during the decode of the search batch and 320 cycles before
-  the RTL's first record write. The source of that X has not been found,
-  and `make netlist-reset` has not been run on this netlist (Fathom-SCL
-  verification, "Gate-level tests").
+  the RTL's first record write. A trace outside the make targets followed
+  it from the CRC entry buffer of fth_crc (cycle 2,483) through the node
+  error, the sequencer and the result port to the record writer. The entry
+  bits came from the program word queue of the other frame, which has no
+  reset and had never been written. Whether the RTL writes that entry or
+  the mapped logic lets an X through a held write is not settled, and an
+  X from never-written LLR chunk flops reached the sequencer in the same
+  cycle. No fix has been made, and `make netlist-reset` has not been run on
+  this netlist (Fathom-SCL verification, "Gate-level tests").
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128,
   because its lane group spans at most two short columns of the interleaver
   triangle. This follows from the design and is not measured: `make test-rm`
