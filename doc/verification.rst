@@ -1701,10 +1701,11 @@ Two points are weaker than the case they stand for:
 Results
 ~~~~~~~
 
-The figures below come from ``make test-coverage`` inside a whole
-``.ci/run`` of today's RTL in a fresh clone on the eight-core machine, with
-other jobs beside it. All 24 test targets passed, and ``top_load``, then
-still run as a known failure, passed too. It now counts as the 25th.
+The figures below come from ``make test-coverage`` inside the last whole
+``.ci/run`` (see "Run time in CI"), on the RTL with the engine's head
+registers, the registered APB read and ``llr_first_beat``, in a fresh clone
+on the eight-core machine with other jobs beside it. All 25 test targets
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -1717,8 +1718,8 @@ still run as a known failure, passed too. It now counts as the 25th.
      - 46 of 46
      - 59 of 60
    * - ``fth_csr``
-     - 60 of 60
-     - 79 of 80
+     - 71 of 71
+     - 85 of 86
    * - ``fth_dma``
      - 68 of 68
      - 176 of 176
@@ -1727,16 +1728,16 @@ still run as a known failure, passed too. It now counts as the 25th.
      - 158 of 158
    * - ``fth_frz``
      - 186 of 187
-     - 240 of 244
+     - 242 of 246
    * - ``fth_llr``
      - 96 of 96
-     - 180 of 188
+     - 185 of 188
    * - ``fth_path``
      - 47 of 47
      - 52 of 52
    * - ``fth_pe``
-     - 215 of 216
-     - 368 of 368
+     - 220 of 221
+     - 380 of 380
    * - ``fth_ras``
      - 17 of 17
      - 21 of 24
@@ -1753,8 +1754,8 @@ still run as a known failure, passed too. It now counts as the 25th.
      - 13 of 13
      - 36 of 36
    * - total
-     - 1,095 of 1,097 (99.8 %)
-     - 1,891 of 1,910 (99.0 %)
+     - 1,111 of 1,113 (99.8 %)
+     - 1,916 of 1,930 (99.3 %)
 
 Every cover point was reached:
 
@@ -1765,19 +1766,19 @@ Every cover point was reached:
    * - cover point
      - hits
    * - ``c_equal_metrics``
-     - 2,239
+     - 2,249
    * - ``c_dec_puncture_edge``
      - 2
    * - ``c_dec_shorten_edge``
      - 6
    * - ``c_dec_e_above_n``
-     - 239
+     - 237
    * - ``c_enc_puncture_edge``
      - 32
    * - ``c_enc_shorten_edge``
      - 25
    * - ``c_enc_e_above_n``
-     - 495
+     - 492
    * - ``c_crc_pass_threshold``
      - 20
    * - ``c_deadline_last_wr_err``
@@ -2048,11 +2049,16 @@ if the parts kept both busy. That figure is worked out, not measured.
 That part alone then passed on the same machine, with the search tasks at
 43, 44, 109 and 24 seconds.
 
-``llr_first_beat`` came after that run and is the last test of
-``top_main``. On seed 1 it takes 6,765 of the group's 232,423 simulated
-cycles (2.9 %). In a plain ``tb_top`` build it ran in 3.2 CPU seconds
-alone, and the whole group in 125 CPU seconds (``make test-top_main``). We
-did not time it in the coverage build.
+The next whole run, on the RTL with the engine's head registers, the
+registered APB read and ``llr_first_beat``, passed in 52 minutes (3,148
+seconds for ``make ci``) in a fresh clone with an empty HOME, on the
+eight-core machine while three layout runs, a gate-level simulation and a
+synthesis job ran beside it. The mutants part ended last, and the tests
+with coverage took 2,491 seconds. The run used 143 minutes of user and
+15 of system processor time, so two cores would need about 79 minutes if
+the parts kept both busy, which is worked out and not measured.
+``llr_first_beat`` is the last test of ``top_main``. On seed 1 it takes
+6,765 of the group's 232,423 simulated cycles (2.9 %).
 
 Formal proofs
 -------------

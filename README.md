@@ -129,7 +129,7 @@ seed 1.
 |---|---|---|---|
 | dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 872 cycles (engine), 876 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
 | dispatch to result, N = 512, K = 164, idle engine joined by a second decode 2 to 402 cycles later | 900 cycles | 872 to 879 cycles | `make test-engine` (older_latency) |
-| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,793 cycles decoding while LLRs arrive, 9,513 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
+| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,791 cycles decoding while LLRs arrive, 9,513 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
 | worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,294 cycles | `make test-top_perf` (perf_mixed) |
 | instruction-supply stalls in the engine-bound run | none stated | 7.9 % of frame cycles | `make test-top_perf` (perf_supply) |
 | LLR ingest at AL 1, 2, 4, 8 and 16 and in batches of mixed levels, four engines loading from the bank being filled | 1 beat per cycle | 1.000 beats per cycle | `make test-llr` |
@@ -143,7 +143,7 @@ seed 1.
 | UCI vectors bit-identical through `fth_top` | every vector | 867 of 867, and 5,000 of 5,000 random (A, E) | `make test-top_enc` (enc_vectors), `make enc-sweep` |
 | injection to posted error | 2,000 cycles | 387 cycles at most on seed 1, 349 and 388 on seeds 2 and 3 (memory errors, watchdog, AXI errors) | `make test-top_ras` |
 | scrub after reset | covers every RAM | 2,048 cycles | `make test-top_ras` (ras_reset) |
-| RTL line and branch points hit, after exclusions | 90 % | 99.8 % of lines, 98.9 % of branches, 10 of 10 cover points | `make coverage` |
+| RTL line and branch points hit, after exclusions | 90 % | 99.8 % of lines, 99.3 % of branches, 10 of 10 cover points | `make coverage` |
 | block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model at the shipped thresholds (4095) | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
@@ -220,7 +220,7 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
 - PE regrouping while fewer than eight paths live is not built.
 - With the older frame first, the engine-bound runs are slower, although
   far inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220
-  before, `make test-top_perf`) and 4,793 in throughput (4,510 before,
+  before, `make test-top_perf`) and 4,791 in throughput (4,510 before,
   `make test-top_main`), with instruction-supply stalls at 7.9 % of frame
   cycles (3.5 % before), in the coverage build with seed 1. The younger
   frame now waits for the older one's idle cycles on the macros, and the
@@ -234,9 +234,9 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   worst load found is 48 cycles, in the write clash case, and the
   worst-order case of the bound reaches 45.
 - A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
-  two-core machine. The last whole run passed in 37 minutes on eight cores
-  and used 183 minutes of processor time, so two cores would need about 92
-  minutes. That is worked out, not measured (Fathom-SCL verification, "Run
+  two-core machine. The last whole run passed in 52 minutes on eight cores
+  shared with layout and simulation jobs and used 158 minutes of processor
+  time, so two cores would need about 79 minutes. That is worked out, not measured (Fathom-SCL verification, "Run
   time in CI").
 - The replay of `net_smoke` on the `fth_top_e1` netlist (`make
   netlist-test`) fails. With the row banks of fth_enc_xform and the stack
