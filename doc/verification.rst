@@ -1800,13 +1800,12 @@ of the run's uncovered list. The single arms were carried over from an
 earlier run by reading the changes since, because the report lists whole
 blocks only.
 
-- ``fth_llr_ingest.sv`` lines 298 to 300 and 304 to 311: a first beat that
-  is good and also the last of its candidate, and a malformed first beat
-  (TKEEP or TLAST wrong). The first case cannot occur. Every value of the
-  AL field gives a candidate of at least 7 beats (``al_beats``), so a first
-  beat with TLAST is malformed and takes the second arm. Single arms at
-  lines 248, 264 and 282 of the same decision were missed as well (given
-  as 247, 263 and 281 in earlier notes).
+- ``fth_llr_ingest.sv`` lines 298 to 300: a first beat that is good and
+  also the last of its candidate. It cannot occur, because every value of
+  the AL field gives a candidate of at least 7 beats (``al_beats``), so a
+  first beat with TLAST is malformed and takes the other arm (lines 304 to
+  311, reached by ``llr_first_beat``). The single arm at line 248, a beat
+  ahead of ``P`` with no batch at the head, was missed as well.
 - ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
   frozen, which becomes a one-bit rate-1 leaf. We have not checked whether
   the walk can reach it.
@@ -1824,17 +1823,12 @@ blocks only.
   leaves W_HEAD, so the arm missed at ``fth_frz_walk`` line 179 is the wait
   there, which cannot happen inside fth_frz (see M02 under Mutants).
 
-The test ``llr_first_beat`` was written for the ``fth_llr_ingest`` points
-above and came after this run. We checked it in a ``tb_top`` build with
-line coverage on ``fth_llr_ingest.sv`` alone (every other file under
-``coverage_off``, the exclusions of that file kept), running
-``llr_first_beat`` with seed 1. Lines 304 to 311 were reached 9 times, and
-both arms of the TLAST choices at lines 282 and 312 and of the decision at
-line 292 were taken. At line 264 the arm for a transfer being discarded was
-taken, and the arm for a transfer being stored is taken by another test in
-the run above. Lines 298 to 300 stay unreached, as expected, and so does
-the arm at line 248, a beat ahead of ``P`` with no batch at the head. Line
-and branch figures of the whole run have not been measured again.
+``llr_first_beat`` was written for the malformed first beats of
+``fth_llr_ingest``, which earlier runs missed (lines 304 to 311 and the
+single arms at lines 264, 282, 292 and 312). In the run above none of them
+is in the uncovered list. The single arms were read from a ``tb_top`` build
+with line coverage on ``fth_llr_ingest.sv`` alone, running
+``llr_first_beat`` with seed 1, before that run.
 
 An earlier run also missed an arm of the old ``fth_llr_load``, in which a
 load port waited for its siblings to gather. That code went with the
