@@ -264,10 +264,8 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   good first beat that is also the last of its candidate in
   `fth_llr_ingest` (it cannot occur), a one-bit rate-1 leaf at stage 0 in
   `fth_frz_walk` (not shown reachable), a leaf or header word arriving in
-  `S_RUN` of `fth_pe_seq`, and a few saturation arms. The malformed first
-  beats that run missed are reached by `llr_first_beat`, shown in a build
-  with coverage on `fth_llr_ingest` alone, and the whole run has not been
-  repeated since (`doc/verification.rst`, Coverage). Toggle coverage is not
+  `S_RUN` of `fth_pe_seq`, and a few saturation arms
+  (`doc/verification.rst`, Coverage). Toggle coverage is not
   collected.
 - The job-accounting proof covers the status path from the status requests
   to the producer index and the error log (`make formal`). The write
