@@ -148,7 +148,7 @@ seed 1.
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
 The synthesis figures of every unit are in `doc/design.rst` ("Synthesis").
-Seven layout runs are finished, each with every net routed, no router DRC
+Eight layout runs are finished, each with every net routed, no router DRC
 violation and positive setup and hold slack at WC and BC (`make pnr
 DESIGN=<run>`): fth_ras, fth_path (the metric update and split loop at list
 size 8), and the LLR ingest, one LLR sub-bank, the LLR staging, and the
@@ -184,7 +184,7 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   0.414 ns. The instruction queue head to slot count path of the engine was
   split (design notes, "Failing paths", group H, about 32,600 cells an
   engine) and the APB read path of fth_csr was put on flops.
-- Layout (`make pnr`) is unfinished. Seven runs are finished and pass
+- Layout (`make pnr`) is unfinished. Eight runs are finished and pass
   (see Measured results). The leaf statistics and eight-key sort
   (`fth_pe_leaf`, 56,809 cells at list size 8) ran twice and both runs
   reached detailed routing with setup and hold met after global routing
