@@ -234,19 +234,18 @@ module tb_csr;
       vif.pprot   = 3'($urandom);
     endtask
 
-    task automatic access (input bit write, input bit [11:0] addr, input bit [31:0] wdata,
-                           input bit [3:0] strb, output bit [31:0] rdata, output bit slverr,
-                           input bit setup_done = 1'b0);
-      if (!setup_done) begin
-        @(negedge vif.clk);
-        vif.psel    = 1'b1;
-        vif.penable = 1'b0;
-        vif.pwrite  = write;
-        vif.paddr   = addr;
-        vif.pwdata  = wdata;
-        vif.pstrb   = write ? strb : 4'd0;
-        vif.pprot   = 3'($urandom);
-      end
+    task automatic setup_phase(input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                               input bit [3:0] strb);
+      vif.psel    = 1'b1;
+      vif.penable = 1'b0;
+      vif.pwrite  = write;
+      vif.paddr   = addr;
+      vif.pwdata  = wdata;
+      vif.pstrb   = write ? strb : 4'd0;
+      vif.pprot   = 3'($urandom);
+    endtask
+
+    task automatic access_phase(output bit [31:0] rdata, output bit slverr);
       @(negedge vif.clk);
       vif.penable = 1'b1;
       #0.1;
@@ -257,6 +256,13 @@ module tb_csr;
       rdata  = vif.prdata;
       slverr = vif.pslverr;
       @(negedge vif.clk);
+    endtask
+
+    task automatic access (input bit write, input bit [11:0] addr, input bit [31:0] wdata,
+                           input bit [3:0] strb, output bit [31:0] rdata, output bit slverr);
+      @(negedge vif.clk);
+      setup_phase(write, addr, wdata, strb);
+      access_phase(rdata, slverr);
       idle();
     endtask
 
@@ -274,28 +280,14 @@ module tb_csr;
     task automatic write_read(input bit [11:0] write_addr, input bit [31:0] wdata,
                               input bit [11:0] read_addr, output bit [31:0] rdata,
                               output bit slverr);
+      bit [31:0] unused_rdata;
+      bit        write_slverr;
       @(negedge vif.clk);
-      vif.psel    = 1'b1;
-      vif.penable = 1'b0;
-      vif.pwrite  = 1'b1;
-      vif.paddr   = write_addr;
-      vif.pwdata  = wdata;
-      vif.pstrb   = 4'hF;
-      vif.pprot   = 3'($urandom);
-      @(negedge vif.clk);
-      vif.penable = 1'b1;
-      #0.1;
-      while (!vif.pready) begin
-        @(negedge vif.clk);
-        #0.1;
-      end
-      @(negedge vif.clk);
-      vif.penable = 1'b0;
-      vif.pwrite  = 1'b0;
-      vif.paddr   = read_addr;
-      vif.pwdata  = $urandom;
-      vif.pstrb   = 4'd0;
-      access (1'b0, read_addr, 32'($urandom), 4'hF, rdata, slverr, 1'b1);
+      setup_phase(1'b1, write_addr, wdata, 4'hF);
+      access_phase(unused_rdata, write_slverr);
+      setup_phase(1'b0, read_addr, 32'($urandom), 4'hF);
+      access_phase(rdata, slverr);
+      idle();
     endtask
   endclass
 
