@@ -46,8 +46,11 @@ module fth_pe_fifo #(
     end
   end
 
+  // Entries are cleared at reset because an idle queue's head still drives
+  // o_data, and a port that forwards it must not carry power-up state.
   always_ff @(posedge i_clk) begin
-    if (push) entry_r[tail_r] <= i_data;
+    if (!i_rst_n) entry_r <= '{default: '0};
+    else if (push) entry_r[tail_r] <= i_data;
   end
 
   assign o_full  = (32'(count_r) >= DEPTH - SPARE);
