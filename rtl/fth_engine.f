@@ -19,6 +19,7 @@ rtl/engine/fth_pe_array.sv
 rtl/engine/fth_pe_llr_mem.sv
 rtl/engine/fth_pe_wide_mem.sv
 rtl/engine/fth_pe_ptr.sv
+rtl/engine/fth_pe_psum_stage.sv
 rtl/engine/fth_pe_psum.sv
 rtl/engine/fth_pe_leaf.sv
 rtl/engine/fth_pe_decide.sv
