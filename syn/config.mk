@@ -71,6 +71,13 @@ fth_pe_core_proof_TOP := fth_pe_core
 fth_pe_core_proof_DEFINES := -D FTH_PROOF_SIZE
 fth_pe_wide_mem_LIST := rtl/fth_engine.f
 fth_pe_wide_mem_MACROS := fakeram7_64x256
+# The two largest stages of the partial sums of one frame
+fth_pe_psum_s8_LIST := rtl/fth_engine.f
+fth_pe_psum_s8_TOP := fth_pe_psum_stage
+fth_pe_psum_s8_PARAMS := STAGE 8
+fth_pe_psum_s7_LIST := rtl/fth_engine.f
+fth_pe_psum_s7_TOP := fth_pe_psum_stage
+fth_pe_psum_s7_PARAMS := STAGE 7
 # Two frame modules timed alone at list size 8, for synthesis only
 fth_pe_ptr_LIST := rtl/fth_engine.f
 fth_pe_prog_LIST := rtl/fth_engine.f
