@@ -1795,7 +1795,8 @@ fth_pe_array       64 processing elements
 fth_pe_llr_mem     channel LLRs and stage 0 to 6 slots on parity flops
 fth_pe_wide_mem    stage 7 and 8 slots of both frames in SECDED macros
 fth_pe_ptr         pointer table, slot reference counts and free list
-fth_pe_psum        partial sums
+fth_pe_psum        partial sums, one fth_pe_psum_stage per stage
+fth_pe_psum_stage  left sums, pointers and right sums of one stage
 fth_pe_leaf        leaf sums and least-reliable positions
 fth_pe_decide      survivor decisions and information bits of a leaf
 fth_pe_bits        bit memory and traceback
@@ -1969,6 +1970,12 @@ not copied.
   the Comb that follows the right child.
 - C forms ``{right, left ^ right}`` of a right child in one cycle.
 - A rate-0 leaf clears its sums when the last beat of its F or G issues.
+
+Each stage is an instance of ``fth_pe_psum_stage`` with the stage as its
+parameter, and ``fth_pe_psum`` itself holds only the chain and the beat
+output select. Stage ``t`` takes two inputs per path from stage ``t - 1``:
+the left sums read through that stage's pointers, and the right sums. The
+GC and the Comb of stage ``t`` are formed from them.
 
 Leaves
 ~~~~~~
@@ -4013,9 +4020,10 @@ smaller window (``WINDOW``). fth_dma, at 40,685 cells, is taken whole. The
 engine's worst paths are taken at list size 8 in runs of their own modules:
 the metric update and split loop in ``fth_path``, the leaf statistics and
 eight-key sort in ``fth_pe_leaf``, the stage 7 and 8 macros with their
-SECDED decoders in ``fth_pe_wide_mem``, and the program queue, pointer
-table, sequencer and bit memory of a frame with the smaller modules of the
-engine, each in a run of its own.
+SECDED decoders in ``fth_pe_wide_mem``, stages 7 and 8 of the partial sums
+of a frame in ``fth_pe_psum_stage``, and the program queue, pointer table,
+sequencer and bit memory of a frame with the smaller modules of the engine,
+each in a run of its own.
 
 =====================  ===========================  ==============================
 run                    stands for                   leaves out
@@ -4035,6 +4043,10 @@ fth_path               fth_path, list size 8        nothing of fth_path
 fth_pe_leaf            fth_pe_leaf, list size 8     the rest of the engine
 fth_pe_wide_mem        stage 7 and 8 banks and      the rest of the engine
                        SECDED, list size 8
+fth_pe_psum_s8,        stage 8 or stage 7 of the    the other stages and the beat
+fth_pe_psum_s7         partial sums of one frame,   output select of fth_pe_psum,
+                       list size 8                  the other frame, the rest of
+                                                    the engine
 fth_pe_prog,           these modules of one         the other frame (a copy), the
 fth_pe_ptr,            frame, list size 8           stage 0 to 6 LLR flops and
 fth_pe_seq,                                         partial sums of the frame, the
@@ -4093,14 +4105,17 @@ synth`` alone.
   at four words instead of eight, and its worst path has 34 cells of logic
   where the full window has 41. The deepest read choice is therefore timed
   only before placement.
-- ``fth_pe_psum`` has 87,144 cells for one frame. It has no parameter and
-  no submodule, and the proof size keeps four paths and stages 0 to 3 only,
-  so no configuration holds the partial sums at list size 8 without an RTL
-  change. Its worst path is a select of 0.57 ns from ``i_beat_chunk`` to
-  ``o_beta``, so the difficulty is size and not depth. Moving the block of
-  one stage into a module of its own, with the stage as a parameter, would
-  let the largest stages be runs at list size 8. We have not made that
-  change.
+- ``fth_pe_psum`` has 87,144 cells for one frame. Each of its stages is a
+  ``fth_pe_psum_stage``, and the two largest are runs at list size 8:
+  stage 8 (``fth_pe_psum_s8``, 40,740 cells, taken whole like fth_dma) and
+  stage 7 (``fth_pe_psum_s7``, 25,936 cells). Stages 0 to 6 and the beat
+  output select of fth_pe_psum itself are in no run. The worst path of the
+  whole module, a select of 0.57 ns from ``i_beat_chunk`` to ``o_beta``
+  (16 cells), passes one stage and then that output select. Its part in
+  stage 8 is 12 cells deep. Should stage 8 not fit a run, its sums can be
+  split into the two halves of 128 bits by a second parameter, each half
+  with its own copy of the 24 pointer flops, because a beat reads and writes
+  a chunk of one half only.
 - ``fth_pe_proof`` (95,053 cells) is replaced in layout by one frame
   (``fth_pe_frame_proof``) and the shared pipeline (``fth_pe_core_proof``)
   at the same size, with ``fth_crc_proof``. The logic of fth_pe itself (the
@@ -4108,10 +4123,10 @@ synth`` alone.
   none of these runs, so it is timed only before placement.
 
 At list size 8 the engine's stage 0 to 6 LLR flops (``fth_pe_llr_mem``,
-about 90,000 cells a frame), its partial sums and the own logic of
-``fth_pe_core`` and of ``fth_crc`` (56,039 and 44,795 cells in "Engine
-cells by module") have no layout run. They are laid out at the proof size
-only.
+about 90,000 cells a frame), stages 0 to 6 of its partial sums and the own
+logic of ``fth_pe_core`` and of ``fth_crc`` (56,039 and 44,795 cells in
+"Engine cells by module") have no layout run. They are laid out at the proof
+size only.
 
 fth_pe_leaf is past 40,000 cells too. Its one submodule is a FIFO, it has no
 parameter, and the proof size would drop it to four paths. A run of
@@ -4151,6 +4166,10 @@ fth_llr_bank          1,130   1       2,950        +1.174 ns  a macro read to ``
                                       (157 in                 (12)
                                       cells)
 fth_pe_psum           87,144  0       10,066       +0.731 ns  ``i_beat_chunk`` to ``o_beta`` (16)
+fth_pe_psum_s8        40,740  0       4,380        +0.844 ns  ``i_beat_chunk`` to ``o_g_beta``
+                                                              (12)
+fth_pe_psum_s7        25,936  0       2,983        +0.849 ns  ``i_beat_chunk`` to ``o_g_beta``
+                                                              (11)
 fth_pe_prog           8,598   0       not read     +0.912 ns  ``i_crc_ready`` to
                                                               ``o_crc_valid``
 fth_pe_ptr            28,974  0       not read     +0.368 ns  ``i_remap_anc`` to a reference
@@ -4181,6 +4200,12 @@ fth_frz_store         25,915  4       17,033       +0.807 ns  ``i_prog_cancel_fr
 fth_enc_xform         21,139  0       2,665        +1.104 ns  ``check_bank_r`` to ``o_done_err``
                                                               (14)
 ====================  ======  ======  ===========  =========  ===================================
+
+The two rows of the partial-sum stages are from ``make synth
+DESIGN="fth_pe_psum_s8 fth_pe_psum_s7"`` on the split RTL, and the row of
+``fth_pe_psum`` is from before the split. Neither stage run has an end
+under 0.3 ns. Stage 7 has 3,544 pins, about 10 per um of core edge at 40 % utilization, which is
+the density of ``fth_pe_ports`` at 14 %.
 
 The rows of ``fth_pe_ptr`` and ``fth_pe_prog`` are those of group H
 (see "Failing paths"), from the same target. Before H, ``fth_pe_ptr`` had
@@ -4221,11 +4246,35 @@ the engine these paths are:
   queue read and the stage select off this path, and ``fth_pe_frame_proof``
   holds it whole at the proof size only;
 - the partial-sum reads of ``fth_pe_psum`` into the PE array of
-  ``fth_pe_core`` (group C of "Failing paths").
+  ``fth_pe_core`` (group C of "Failing paths"). A GC read also starts in
+  the stage below, at the slot select of its left sums.
 
 The first would be split cleanly by registering the uncorrectable error of
 the wide memory, as the flop parity error already is (group A of "Failing
 paths").
+
+Between two stages of the partial sums, the right sums leave their
+register directly, so the run of the receiving stage covers them. The left
+sums pass the slot select of the sending stage first, and the receiving
+stage feeds them through the GC or Comb into its own sums, so this path has
+logic on both sides. From stage 7 to stage 8 both parts are under 0.25 of
+the period before placement, so each of the two runs covers the path. The
+parts are:
+
+==============================================  =========================
+part                                            arrival at WC
+==============================================  =========================
+``fth_pe_psum_s7``, a pointer to ``o_left``     0.470 ns
+``fth_pe_psum_s8``, ``i_child_left`` to a left  0.343 ns after the input
+sum                                             delay (0.994 ns in all)
+``fth_pe_psum_s7``, ``i_child_left`` to a left  0.357 ns after the input
+sum                                             delay (1.008 ns in all)
+==============================================  =========================
+
+The select of stage 6 is in no run and was not timed on its own, so the
+path from stage 6 into stage 7 is covered by the stage 7 run only if that
+select stays within 0.25 of the period. We timed the parts with OpenSTA on
+the netlists of the two stage runs, outside ``make synth``.
 
 Three paths cross the boundaries of the fth_llr runs, and one run covers
 each of them:

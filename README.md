@@ -202,12 +202,14 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   of 25,000 to 30,000 cells needs 9 to 10 GB in detailed routing.
 - Some logic has no layout run at its shipped size. The load ports of
   fth_llr (59,157 cells) are laid out with a window of four words, which
-  shortens their worst path from 41 to 34 cells of logic. The partial sums
-  of a frame (`fth_pe_psum`, 87,144 cells) have no configuration at list
-  size 8 short of an RTL change. At list size 8 the stage 0 to 6 LLR flops
-  and the own logic of fth_pe_core and fth_crc are laid out at the proof
-  size only, and the own logic of fth_pe and of fth_llr in no run at all.
-  All of it is timed before placement (`make synth`).
+  shortens their worst path from 41 to 34 cells of logic. Of the partial
+  sums of a frame (`fth_pe_psum`, 87,144 cells), stages 8 and 7 have runs
+  at list size 8 (`fth_pe_psum_s8` with 40,740 cells and `fth_pe_psum_s7`
+  with 25,936 cells before placement, not yet laid out), while stages 0 to
+  6 and the beat output select have none. At list size 8 the stage 0 to 6
+  LLR flops and the own logic of fth_pe_core and fth_crc are laid out at
+  the proof size only, and the own logic of fth_pe and of fth_llr in no run
+  at all. All of it is timed before placement (`make synth`).
 - The load ports of fth_llr at their shipped window fail setup by
   0.079 ns before placement in a run of their own (`make synth
   DESIGN=fth_llr_load`, 144 endpoints, all from `i_wr_next`), because the
