@@ -3300,6 +3300,37 @@ itself, and seeds 2, 4, 6, 8 and 10 pass with the stall. ``make formal`` runs
 the testbench at seed 1 with the entry taken at once and at seed 2 with the
 stall.
 
+Equivalence of the partial-sum split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the stages of ``fth_pe_psum`` were moved into ``fth_pe_psum_stage``, we
+checked once, outside ``make``, that the module is unchanged at its ports.
+Yosys read the module before the split (gold) and after it (gate) with
+``read_slang -D SYNTHESIS`` and flattened both. Every name except the ports
+and the register outputs was hidden, and the instance name ``u_stage`` was
+dropped from the register names of the gate so that they match the gold.
+``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_induct -seq 2`` then
+proved every ``$equiv`` cell:
+
+================================  ============  ======  ================
+size                              ``$equiv``    proven  run time, memory
+                                  cells
+================================  ============  ======  ================
+list size 8, N = 512              6,408         6,408   6 min, 1.2 GB
+proof size (list size 4, N = 16)  152           152     under 10 s
+================================  ============  ======  ================
+
+At list size 8 the cells are the 64 bits of ``o_beta`` and 6,344 register
+bits, which are every sum and pointer flop. The registers are matched by
+name, so the proof covers them bit for bit, the pointer reset included. A
+copy of the gate with an OR in place of the XOR of the Comb left 12 cells
+unproven at the proof size.
+
+eqy on the same pair at the proof size ran 13 minutes and left 37 of 409
+partitions unproven, so we did not rely on it. The failed partition we
+looked at takes a G sum of stage 0 as a free input in the gold, where the
+gate computes it from the registers.
+
 Mutants
 -------
 
