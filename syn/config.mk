@@ -101,6 +101,9 @@ fth_llr_bank_UTILIZATION := 30
 # fth_pe_ports has 1,099 pins on about 900 cells, more than the edge of a
 # core at 40 % can hold, so its core is sized at 14 %.
 fth_pe_ports_UTILIZATION := 14
+# Stage 7 of the partial sums has about 3,500 pins on 26,000 cells, so its
+# core is sized at 25 % to give the pin placer room on the edge.
+fth_pe_psum_s7_UTILIZATION := 25
 fth_frz_mask_LIST := rtl/fth_frz.f
 fth_frz_crc_LIST := rtl/fth_frz.f
 fth_frz_walk_LIST := rtl/fth_frz.f
