@@ -3264,8 +3264,9 @@ load ports), fth_frz (its program ports and prefetch streams) and fth_srch
 take it from fth_top. ``MAX_ENGINES`` of ``fth_pkg`` stays 4 and sets the
 register fields and the engine index of records and log entries, so
 software sees one register map. The round robins over engines and frame
-streams wrap at the built count, which also holds for three engines, where
-the stream count is not a power of two. ``make lint`` and ``make elab`` check
+streams take their next index from ``index_after`` of ``fth_pkg`` and wrap
+at the built count, which also holds for three engines, where the stream
+count is not a power of two. ``make lint`` and ``make elab`` check
 a one-engine fth_top beside the shipped build, and the gate-level tests run
 one (``fth_top_e1``, see Synthesis).
 

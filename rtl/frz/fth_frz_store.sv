@@ -92,15 +92,6 @@ module fth_frz_store
     end
   end
 
-  // Stream index k places after a stream, wrapping at STREAMS
-  function automatic logic [STREAM_W-1:0] stream_after(input logic [STREAM_W-1:0] stream,
-                                                       input logic [STREAM_W:0] k);
-    logic [STREAM_W:0] index;
-    index = {1'b0, stream} + k;
-    if (32'(index) >= STREAMS) index = index - (STREAM_W + 1)'(STREAMS);
-    return index[STREAM_W-1:0];
-  endfunction
-
   // READ ARBITER
   // Round robin over the streams with FIFO room. A write and a read take
   // turns when both wait, so neither starves.
@@ -121,7 +112,7 @@ module fth_frz_store
     grant_idx = '0;
     for (int unsigned offset = STREAMS; offset > 0; offset--) begin
       logic [STREAM_W-1:0] f;
-      f = stream_after(rr_r, (STREAM_W + 1)'(offset - 1));
+      f = STREAM_W'(index_after(32'(rr_r), offset - 1, STREAMS));
       if (eligible[f]) begin
         grant     = STREAMS'(1) << f;
         grant_idx = f;
@@ -139,7 +130,7 @@ module fth_frz_store
       write_turn_r <= 1'b0;
     end else begin
       write_turn_r <= read_grant;
-      if (read_grant) rr_r <= stream_after(grant_idx, (STREAM_W + 1)'(1));
+      if (read_grant) rr_r <= STREAM_W'(index_after(32'(grant_idx), 1, STREAMS));
     end
   end
 

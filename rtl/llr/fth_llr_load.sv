@@ -134,7 +134,7 @@ module fth_llr_load
       logic [SUB_BANKS-1:0] pick;
       logic [   WORD_W-1:0] word;
 
-      j = port_at(turn_r, k);
+      j = PORT_W'(index_after(32'(turn_r), k, PORTS));
       free = ~taken[ctx_r[j].bank];
       for (int age = 0; age < WINDOW; age++) begin
         fits[age] = offer[j][age] && ((offer_sub[j][age] & free) != '0);
@@ -159,7 +159,7 @@ module fth_llr_load
       turn_r     <= '0;
       rd_valid_r <= '0;
     end else begin
-      turn_r     <= port_at(turn_r, 1);
+      turn_r     <= PORT_W'(index_after(32'(turn_r), 1, PORTS));
       rd_valid_r <= '0;
       for (int j = 0; j < PORTS; j++) begin
         if (grant[j]) rd_valid_r[ctx_r[j].bank][grant_word[j][SUB_W-1:0]] <= 1'b1;
@@ -331,14 +331,6 @@ module fth_llr_load
       end
     end
   end
-
-  // Port k places after a port, wrapping at PORTS
-  function automatic logic [PORT_W-1:0] port_at(input logic [PORT_W-1:0] port, input int k);
-    int index;
-    index = int'(port) + k;
-    if (index >= PORTS) index = index - PORTS;
-    return PORT_W'(index);
-  endfunction
 
   always_comb begin
     for (int j = 0; j < PORTS; j++) o_req_ready[j] = (state_r[j] == LOAD_IDLE);

@@ -284,4 +284,15 @@ package fth_pkg;
     return (value > SAT_PM_HI) ? SAT_PM_HI[PM_W-1:0] : value[PM_W-1:0];
   endfunction
 
+  // ROUND ROBIN
+  // Index k places after start, wrapping at count. Callers keep start below
+  // count and k at most count, so one compare-subtract stands in for a modulo.
+  function automatic int unsigned index_after(input int unsigned start, input int unsigned k,
+                                              input int unsigned count);
+    int unsigned index;
+    index = start + k;
+    if (index >= count) index = index - count;
+    return index;
+  endfunction
+
 endpackage

@@ -143,10 +143,9 @@ module fth_srch_rec
     res_any  = |src_valid;
     res_pick = rr_r;
     for (int step = NUM_ENGINES; step >= 1; step--) begin
-      logic [ENGINE_W:0] e;
-      e = {1'b0, rr_r} + (ENGINE_W + 1)'(step);
-      if (32'(e) >= NUM_ENGINES) e = e - (ENGINE_W + 1)'(NUM_ENGINES);
-      if (src_valid[e[PICK_W-1:0]]) res_pick = e[ENGINE_W-1:0];
+      logic [ENGINE_W-1:0] e;
+      e = ENGINE_W'(index_after(32'(rr_r), step, NUM_ENGINES));
+      if (src_valid[e[PICK_W-1:0]]) res_pick = e;
     end
     drop_any  = |i_drop_valid;
     drop_pick = i_drop_valid[i_older] ? i_older : ~i_older;
