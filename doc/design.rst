@@ -4205,8 +4205,10 @@ fth_enc_xform         21,139  0       2,665        +1.104 ns  ``check_bank_r`` t
 The two rows of the partial-sum stages are from ``make synth
 DESIGN="fth_pe_psum_s8 fth_pe_psum_s7"`` on the split RTL, and the row of
 ``fth_pe_psum`` is from before the split. Neither stage run has an end
-under 0.3 ns. Stage 7 has 3,544 pins, about 10 per um of core edge at 40 % utilization, which is
-the density of ``fth_pe_ports`` at 14 %.
+under 0.3 ns. Stage 7 has 3,544 pins, about 10 per um of core edge at
+40 % utilization, which is the density at which the pin placer stopped on
+``fth_pe_ports``. Its core is therefore sized for 25 %
+(``fth_pe_psum_s7_UTILIZATION``).
 
 The rows of ``fth_pe_ptr`` and ``fth_pe_prog`` are those of group H
 (see "Failing paths"), from the same target. Before H, ``fth_pe_ptr`` had
@@ -4236,10 +4238,8 @@ sides of the boundary is covered by neither run and is timed only before
 placement, in the fth_pe, fth_llr and fth_top runs of ``make synth``. For
 the engine these paths are:
 
-- the engine's worst path, from a stage 7 read and its SECDED decoder in
-  ``fth_pe_wide_mem``, through the fail of ``fth_pe_seq`` in a frame, to the
-  metric update of ``fth_path`` (through ``i_init_valid``), 0.109 ns at WC
-  before placement;
+- the stage 7 and 8 reads, from a macro through the data multiplexers of
+  ``fth_pe_wide_mem`` into the PE array of ``fth_pe_core``;
 - the leaf statistics from the registers of ``fth_pe_leaf`` through the
   frame select of ``fth_pe`` into ``i_node_*`` of ``fth_path``;
 - the beat grant of ``fth_pe_core`` into the write enable (``i_alloc``) of
@@ -4250,9 +4250,11 @@ the engine these paths are:
   ``fth_pe_core`` (group C of "Failing paths"). A GC read also starts in
   the stage below, at the slot select of its left sums.
 
-The first would be split cleanly by registering the uncorrectable error of
-the wide memory, as the flop parity error already is (group A of "Failing
-paths").
+The uncorrectable error of a stage 7 or 8 read is registered in
+``fth_pe_core`` as it leaves ``fth_pe_wide_mem`` (group A of "Failing
+paths"), so the former worst path of the engine, through the fail of
+``fth_pe_seq`` to the metric update of ``fth_path``, now starts at that
+register, and the wide-memory run covers the decoder part.
 
 Between two stages of the partial sums, the right sums leave their
 register directly, so the run of the receiving stage covers them. The left

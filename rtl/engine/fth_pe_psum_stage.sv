@@ -1,4 +1,4 @@
-// Partial sums of one stage of a frame: left sums in pointer slots, right sums per path.
+// Partial sums of one stage of a frame, left sums by slot and right sums by path.
 module fth_pe_psum_stage
   import fth_pkg::*;
   import fth_pe_pkg::*;
@@ -70,9 +70,7 @@ module fth_pe_psum_stage
   assign comb_here = i_comb & (i_comb_stage == STAGE_W'(STAGE));
 
   // G SUMS
-  // A G one stage up reads the stored sums of its left child here. A GC forms
-  // them from the two grandchildren one stage below and stores them for the
-  // Comb that follows the right child.
+  // A G one stage up reads the stored sums of its left child here.
   for (genvar p = 0; p < LIST_SIZE; p++) begin : g_read
     assign left[p] = left_r[bptr_r[p]];
 
@@ -83,6 +81,8 @@ module fth_pe_psum_stage
   end
 
   // GC SUMS
+  // A GC forms the left sums from the two grandchildren one stage below and
+  // stores them for the Comb that follows the right child.
   if (STAGE == 0) begin : g_no_gc
     logic unused_child;
 
