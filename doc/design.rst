@@ -4206,9 +4206,9 @@ The two rows of the partial-sum stages are from ``make synth
 DESIGN="fth_pe_psum_s8 fth_pe_psum_s7"`` on the split RTL, and the row of
 ``fth_pe_psum`` is from before the split. Neither stage run has an end
 under 0.3 ns. Stage 7 has 3,544 pins, about 10 per um of core edge at
-40 % utilization, which is the density at which the pin placer stopped on
-``fth_pe_ports``. Its core is therefore sized for 25 %
-(``fth_pe_psum_s7_UTILIZATION``).
+40 % utilization, about the density of ``fth_pe_ports`` at its 14 %. We
+sized its core for 25 % (``fth_pe_psum_s7_UTILIZATION``) to leave the pin
+placer more room.
 
 The rows of ``fth_pe_ptr`` and ``fth_pe_prog`` are those of group H
 (see "Failing paths"), from the same target. Before H, ``fth_pe_ptr`` had
