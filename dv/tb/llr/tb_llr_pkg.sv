@@ -23,11 +23,12 @@ package tb_llr_pkg;
   // How a candidate is sent
   typedef enum int {
     SEND_GOOD,
-    SEND_SHORT,      // TLAST one beat early
-    SEND_LONG,       // no TLAST on the last beat, one beat more
-    SEND_LAST_KEEP,  // wrong TKEEP on the last beat
-    SEND_MID_KEEP,   // a lane missing in an inner beat
-    SEND_CUT         // stops without TLAST
+    SEND_SHORT,       // TLAST one beat early
+    SEND_LONG,        // no TLAST on the last beat, one beat more
+    SEND_LAST_KEEP,   // wrong TKEEP on the last beat
+    SEND_MID_KEEP,    // a lane missing in an inner beat
+    SEND_FIRST_KEEP,  // a lane missing in the first beat
+    SEND_CUT          // stops without TLAST
   } tb_send_e;
 
   function automatic int al_of_code(int code);
@@ -321,6 +322,7 @@ package tb_llr_pkg;
           SEND_LONG: beat.last = (b == count);
           SEND_LAST_KEEP: if (b == count - 1) beat.keep = beat.keep >> 1;
           SEND_MID_KEEP: if (b == 1) beat.keep[LLR_LANES-1] = 1'b0;
+          SEND_FIRST_KEEP: if (b == 0) beat.keep[LLR_LANES-1] = 1'b0;
           SEND_CUT: beat.last = 1'b0;
           default: ;
         endcase
@@ -330,6 +332,17 @@ package tb_llr_pkg;
         if (how == SEND_CUT && total == cut) break;
       end
       return total;
+    endfunction
+
+    // A candidate of one beat with TLAST and lanes 0 to lanes - 1 kept
+    function int send_one(int seq, int cand, int lanes);
+      tb_beat_t beat;
+      beat.data = {rng.next(), rng.next()};
+      beat.keep = LLR_LANES'((32'(1) << lanes) - 1);
+      beat.last = 1'b1;
+      beat.user = {BATCH_SEQ_W'(seq), CAND_W'(cand)};
+      queue.push_back(beat);
+      return 1;
     endfunction
   endclass
 

@@ -1190,6 +1190,111 @@ class tb_llr_tests;
     pulse_release(1);
   endtask
 
+  // FIRST BEATS
+  // The smallest candidate (AL 1) has seven beats, so a candidate of one beat
+  // is always malformed. Batch G is streamed before any batch is queued, so
+  // its first beat is ahead of P with no batch at the head and waits. It
+  // ends batch F as soon as F is bound.
+  task automatic test_first_beat();
+    int seq_f;
+    int seq_g;
+    int seq_h;
+    int als_f[] = '{0, 2};
+    int als_g[] = '{0, 0, 4, 1, 2, 0, 0, 3, 0, 0};
+    int als_h[] = '{1, 0};
+    int last_lanes[NUM_AL];
+    tb_cand g_cands[$];
+    tb_cand h_cands[$];
+    longint taken;
+    int drops;
+
+    foreach (last_lanes[code]) last_lanes[code] = (e_of_code(code) - 1) % LLR_LANES + 1;
+    seq_f = next_seq++;
+    seq_g = next_seq++;
+    seq_h = next_seq++;
+    foreach (als_g[c]) g_cands.push_back(make_cand(1, c, als_g[c]));
+    foreach (als_h[c]) h_cands.push_back(make_cand(0, c, als_h[c]));
+    env.stream.stall_percent = 10;
+    taken = env.stream.accepted;
+    drops = 0;
+
+    // Batch G in stream order
+    drops += env.stream.send_one(seq_g, 0, last_lanes[0]);
+    board.expect_log(seq_g, 1, 0);
+    void'(env.stream.send(seq_g, 1, g_cands[1].llrs));
+    drops += env.stream.send_one(seq_g, 2, LLR_LANES);
+    board.expect_log(seq_g, 1, 2);
+    drops += env.stream.send_one(seq_g, 3, 1);
+    board.expect_log(seq_g, 1, 3);
+    drops += env.stream.send(seq_g, 4, g_cands[4].llrs, SEND_FIRST_KEEP);
+    board.expect_log(seq_g, 1, 4);
+    drops += env.stream.send_one(seq_g, 5, last_lanes[0]);
+    board.expect_log(seq_g, 1, 5);
+    void'(env.stream.send(seq_g, 6, g_cands[6].llrs));
+    drops += env.stream.send(seq_g, 5, g_cands[5].llrs);
+    board.expect_log(seq_g, 1, 5);
+    drops += env.stream.send_one(seq_g, 6, last_lanes[0]);
+    board.expect_log(seq_g, 1, 6);
+    drops += env.stream.send(seq_g, 7, g_cands[7].llrs, SEND_CUT, 1);
+    board.expect_log(seq_g, 1, 7);
+    void'(env.stream.send(seq_g, 8, g_cands[8].llrs));
+    drops += env.stream.send_one(seq_g, 40, LLR_LANES);
+    board.expect_log(seq_g, 1, 40);
+    drops += env.stream.send_one(seq_g, 9, last_lanes[0]);
+    board.expect_log(seq_g, 1, 9);
+
+    // Batch H starts on a one-beat candidate, which ends G.
+    drops += env.stream.send_one(seq_h, 0, last_lanes[1]);
+    board.expect_log(seq_h, 0, 0);
+    void'(env.stream.send(seq_h, 1, h_cands[1].llrs));
+
+    cycles(80);
+    board.check(env.stream.accepted - taken <= 2 && !vif.tready, $sformatf(
+                "first beat: %0d beats taken with no batch queued, TREADY %0d",
+                env.stream.accepted - taken,
+                vif.tready
+                ));
+
+    // F is bound with G's beat at the head, so it ends with every candidate missing.
+    foreach (als_f[c]) board.expect_cand(0, 0, c, CAND_LLR_ERROR);
+    board.exp_errs += longint'(als_f.size());
+    board.exp_end[0]++;
+    bind_batch(seq_f, 1'b1, 0, 0, als_f);
+    for (int count = 0; count < 2000 && board.exp_end[0] != 0; count++) cycles(1);
+    board.check(board.exp_end[0] == 0, "first beat: batch F did not end at G's first beat");
+    cycles(40);
+    board.check(env.stream.accepted - taken <= 2 && !vif.tready, $sformatf(
+                "first beat: unbound batch G took %0d beats", env.stream.accepted - taken));
+    pulse_release(0);
+
+    foreach (g_cands[c]) begin
+      fth_cand_status_e status;
+      status = (c == 1 || c == 6 || c == 8) ? CAND_OK : CAND_LLR_ERROR;
+      board.expect_cand(1, 1, c, status);
+      if (status == CAND_OK) begin
+        plan_some(g_cands[c], 3);
+        env.add_cand(g_cands[c]);
+      end
+    end
+    board.expect_cand(0, 0, 0, CAND_LLR_ERROR);
+    board.expect_cand(0, 0, 1, CAND_OK);
+    plan_some(h_cands[1], 3);
+    env.add_cand(h_cands[1]);
+    board.exp_errs += 11;
+    board.exp_drops += longint'(drops);
+    board.exp_end[1]++;
+    bind_batch(seq_g, 1'b1, 1, 1, als_g);
+    bind_batch(seq_h, 1'b1, 0, 0, als_h);
+    wait_quiet("first beat", 20000);
+
+    pulse_close(0);
+    board.exp_end[0]++;
+    wait_quiet("first beat", 1000);
+    board.checkpoint("first beat");
+    pulse_release(0);
+    pulse_release(1);
+  endtask
+
   task automatic run_all();
     test_recovery();
     test_sequence();
@@ -1205,5 +1310,6 @@ class tb_llr_tests;
     test_load_turn();
     test_load_random();
     test_reset();
+    test_first_beat();
   endtask
 endclass
