@@ -1116,6 +1116,61 @@ module tb_frz;
     enc_wait_idle();
   endtask
 
+  // A shortened code whose E is not a multiple of N / 32 leaves an
+  // information bit at an even u below a frozen one, and the walk splits that
+  // pair down to a one-bit R1 leaf at stage 0. No DCI batch gives such a code,
+  // since E = 108 AL is a multiple of N / 32 at every level.
+  localparam int ODD_CODES = 3;
+  localparam int ODD_A[ODD_CODES] = '{12, 140, 140};
+  localparam int ODD_E[ODD_CODES] = '{73, 253, 371};
+
+  task automatic phase_odd_e();
+    $display("tb_frz: shortened codes with E not a multiple of N / 32");
+    for (int i = 0; i < ODD_CODES; i++) begin
+      fth_model_pkg::fth_code c;
+      frz_code_t              code;
+      entry_q_t               entries;
+      int                     leaves;
+      int                     slot;
+      bit                     err;
+      int                     cycles;
+
+      // The constructor takes DCI levels only, so the code is built again at its E.
+      c       = new(1'b1, ODD_A[i], E_PER_CCE * ALS[NUM_AL-1]);
+      c.e     = ODD_E[i];
+      c.legal = c.build();
+      check(c.legal && c.mode == 2 && c.e % (c.n / 32) != 0, $sformatf(
+            "odd E: A=%0d E=%0d gives N=%0d mode %0d", ODD_A[i], ODD_E[i], c.n, c.mode));
+      fth_model_dec_pkg::fth_dec_model::compile(c, entries);
+      leaves = 0;
+      foreach (entries[j]) begin
+        fth_instr_t instr;
+        instr = fth_instr_t'(entries[j]);
+        if (instr.op == OP_R1 && instr.stage == '0) leaves++;
+      end
+      check(leaves > 0, $sformatf(
+            "odd E: model program of A=%0d E=%0d has no one-bit R1 leaf", ODD_A[i], ODD_E[i]));
+      $display("tb_frz:   A=%0d E=%0d N=%0d: %0d entries, %0d one-bit R1 leaves", ODD_A[i],
+               ODD_E[i], c.n, entries.size(), leaves);
+
+      code = '{
+          al: 0,
+          a: ODD_A[i],
+          e: ODD_E[i],
+          n_log: c.n_log,
+          k: c.k,
+          mode: c.mode,
+          key: code_key(c.n_log, c.k, c.mode, ODD_E[i])
+      };
+      expect_programs.cache[code.key] = entries;
+      request_compile(code, 1, slot, err, cycles);
+      check(!err, $sformatf("odd E: A=%0d E=%0d refused", ODD_A[i], ODD_E[i]));
+      if (!err) give_use(slot, code);
+    end
+    wait_idle();
+    check_refs_zero("odd E");
+  endtask
+
   // MAIN
   initial begin
     real rate_all;
@@ -1151,6 +1206,7 @@ module tb_frz;
     phase_meet();
     phase_enc_parity();
     phase_enc_reset();
+    phase_odd_e();
 
     $display("tb_frz: %0d codes, %0d misses, %0d hits, %0d refused, %0d streams, %0d cancels",
              codes.list.size(), misses, hits, errors_returned, streams_done, cancels_done);
