@@ -569,3 +569,84 @@
     end
     finish("prog_error");
   endtask
+
+  // LEAVES THAT NO F OR G PRODUCED
+  // A copy of one of the program's own leaf entries replaces the root F, an
+  // OP_G (so the copy follows a left leaf) or an OP_C.
+  localparam int ORPHAN_KINDS = 3;
+  localparam string ORPHAN_NAMES[ORPHAN_KINDS] = '{
+      "after the header",
+      "after a leaf",
+      "after a Comb"
+  };
+
+  task orphan_case(int kind, bit companion);
+    tb_hyp round[$];
+    tb_hyp h;
+    string label;
+    bit [31:0] entries[$];
+    int places[$];
+    int zero_leaves[$];
+    int split_leaves[$];
+    int entry;
+    int copy;
+    fth_instr_t replaced;
+    fth_instr_t leaf;
+
+    label = {"orphan_leaf ", ORPHAN_NAMES[kind]};
+    if (companion) label = {label, ", other frame running"};
+    h = fresh_hyp(label, env.rng.range(0, NUM_SLOTS - 1), round, 0, NUM_AL - 1);
+    h.prog = env.programs.acquire_private(h.code);
+    h.expect_kind = EXPECT_ERROR;
+    h.error_code = HYP_PROG_ERROR;
+
+    fth_dec_model::compile(h.code, entries);
+    foreach (entries[i]) begin
+      fth_instr_t ins;
+      ins = entries[i];
+      if (ins.op == OP_R0) zero_leaves.push_back(i);
+      if (ins.op inside {OP_REP, OP_R1, OP_SPC}) split_leaves.push_back(i);
+      if ((kind == 1 && ins.op == OP_G) || (kind == 2 && ins.op == OP_C)) places.push_back(i);
+    end
+    if (kind == 0) places.push_back(1);
+    env.board.check(places.size() != 0 && zero_leaves.size() != 0 && split_leaves.size() != 0,
+                    $sformatf("%0s: A %0d AL %0d has no place or no leaf to copy", label,
+                              h.code.a, h.al));
+
+    // The copy is a rate-0 leaf after the header and a splitting leaf after a
+    // leaf, and either after a Comb.
+    if (kind == 0 || (kind == 2 && env.rng.chance(50)))
+      copy = zero_leaves[env.rng.range(0, zero_leaves.size() - 1)];
+    else copy = split_leaves[env.rng.range(0, split_leaves.size() - 1)];
+    entry = places[env.rng.range(0, places.size() - 1)];
+    replaced = entries[entry];
+    leaf = entries[copy];
+    env.programs.set_entry(h.prog, entry, entries[copy]);
+    h.label = $sformatf(
+        "%0s, entry %0d (%0s) of %0d made a copy of entry %0d (%0s at stage %0d)",
+        label,
+        entry,
+        replaced.op.name(),
+        entries.size(),
+        copy,
+        leaf.op.name(),
+        leaf.stage
+    );
+
+    round.push_back(h);
+    if (companion) round.push_front(fresh_hyp(label, 1 - h.slot, round, 0, NUM_AL - 1));
+    foreach (round[i]) env.queue_hyp(round[i]);
+    finish_round(round);
+    $display("tb_engine: %0s: result %0s", h.label, outcome(h));
+    next_frame(label, h.slot);
+  endtask
+
+  task run_orphan_leaf();
+    start("orphan_leaf");
+    env.programs.release_on_stream = 1'b1;
+    for (int kind = 0; kind < ORPHAN_KINDS; kind++) begin
+      orphan_case(kind, 1'b0);
+      orphan_case(kind, 1'b1);
+    end
+    finish("orphan_leaf");
+  endtask

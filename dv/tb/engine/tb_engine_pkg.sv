@@ -594,6 +594,11 @@ package tb_engine_pkg;
       words[slot][entry/PROG_WORD_ENTRIES][PROG_ENTRY_W*(entry%PROG_WORD_ENTRIES)+28+:4] = op;
     endfunction
 
+    function void set_entry(int slot, int entry, bit [PROG_ENTRY_W-1:0] value);
+      words[slot][entry/PROG_WORD_ENTRIES][PROG_ENTRY_W*(entry%PROG_WORD_ENTRIES)+:PROG_ENTRY_W] =
+          value;
+    endfunction
+
     function void release_slot(int slot);
       if (slot >= 0 && users[slot] > 0) users[slot]--;
     endfunction

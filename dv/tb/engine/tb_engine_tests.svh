@@ -418,6 +418,7 @@ class tb_engine_tests;
       "flush": run_flush();
       "mem_error": run_mem_error();
       "prog_error": run_prog_error();
+      "orphan_leaf": run_orphan_leaf();
       "restart": run_restart();
 `ifdef FTH_PROOF_SIZE
       "unmatched": run_unmatched();
@@ -455,6 +456,7 @@ class tb_engine_tests;
     run("mem_error");
     run("prog_error");
     run("restart");
+    run("orphan_leaf");
 `endif
   endtask
 endclass
