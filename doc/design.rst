@@ -815,6 +815,10 @@ enc_parity   a bit flip in word 2 of the answer buffer while beat 0 waits,
 enc_reset    reset during a mask, reset in the middle of an answer with the
              next request waiting, and a request held through reset and
              taken in the first cycle after it
+odd_e        three shortened codes whose E is not a multiple of N / 32
+             (A = 12 with E = 73, A = 140 with E = 253 and with E = 371, at
+             N = 128, 256 and 512), each holding a one-bit R1 leaf at stage 0
+             in the model's program, compiled and streamed
 ===========  ================================================================
 
 ==================================  ======================================
@@ -1239,6 +1243,14 @@ loads     16 cycles, while one to three candidates of any level stream into
           the same bank with random idle cycles between beats
 reset     reset in mid-stream and mid-load, TREADY low through the scrub, a
           beat taken in the first cycle after it, a sequence restart
+first     beats of a batch sent while no batch outcome is queued (held, then
+beat      ending the batch bound next with its candidates failed), one-beat
+          candidates at AL 1, 2 and 16 (last TKEEP right, one lane, all
+          lanes), a first beat with a lane unkept followed by the rest of its
+          candidate, a short first beat cut by the next index, a one-beat
+          first copy followed by a good copy, a one-beat repeat of a good
+          candidate and a one-beat out-of-range index, the batch ending on a
+          one-beat candidate and the next batch starting on one
 ========  ====================================================================
 
 The rate and level order phases fail unless every batch takes exactly one
@@ -2059,6 +2071,14 @@ outcome                 cause
                         that no F or G produced
 ``HYP_EARLY_STOP``      every path flagged after a leaf other than the last
 ======================  ======================================================
+
+The ``orphan_leaf`` test of ``make test-engine`` replaces one entry of a
+private program with a copy of one of the program's own leaf entries: the
+root F (a rate-0 leaf right after the header), an ``OP_G`` (a splitting leaf
+right after a left leaf) and an ``OP_C`` (either kind). Each runs once alone
+and once with the other frame decoding, and the frame must end with
+``HYP_PROG_ERROR`` while the other frame matches the model. All six cases
+pass with seed 1.
 
 A corrected single error sets ``err_corr`` in the frame's result. A flush
 waits at most for its load request to be taken, which can follow the rest of

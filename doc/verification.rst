@@ -1637,6 +1637,8 @@ The file excludes:
   or a generate condition;
 - the default arm of thirteen state machines whose enumeration has an arm
   for every state;
+- the test of TLAST on a good first beat in ``fth_llr_ingest``, which no
+  legal stream reaches (see "Uncovered code");
 - every if or case arm whose statement is a ``return``.
 
 The last entry works around Verilator 5.052, which never counts the point of
@@ -1794,25 +1796,26 @@ carry no point after exclusions.
 Uncovered code
 ~~~~~~~~~~~~~~
 
-These are the points that no test reached, largest first. They are the
-input for new tests, and none of them is excluded. The line blocks are those
+These are the points that no test reached in that run, largest first. They
+are the input for new tests. The line blocks are those
 of the run's uncovered list. The single arms were carried over from an
 earlier run by reading the changes since, because the report lists whole
 blocks only.
 
 - ``fth_llr_ingest.sv`` lines 298 to 300: a first beat that is good and
-  also the last of its candidate. It cannot occur, because every value of
-  the AL field gives a candidate of at least 7 beats (``al_beats``), so a
-  first beat with TLAST is malformed and takes the other arm (lines 304 to
-  311, reached by ``llr_first_beat``). The single arm at line 248, a beat
-  ahead of ``P`` with no batch at the head, was missed as well.
+  also the last of its candidate. It cannot occur. The smallest candidate
+  (AL 1, E = 108) has 7 beats, and a batch with an aggregation level code
+  above 4 is illegal, so a first beat with TLAST is malformed and takes the
+  other arm (lines 304 to 311, reached by ``llr_first_beat``). The test of
+  TLAST there (lines 297 to 302) is now excluded. The missing else arm of
+  the head check at line 247, a beat ahead of ``P`` with no batch at the
+  head, was missed as well.
 - ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
-  frozen, which becomes a one-bit rate-1 leaf. We have not checked whether
-  the walk can reach it.
+  frozen, which becomes a one-bit rate-1 leaf.
 - ``fth_pe_seq.sv`` lines 246 and 247: a leaf, rate-0 or header word that
-  arrives in ``S_RUN``, which gives HYP_PROG_ERROR. No test sends such a
-  program. The ``prog_error`` test of ``tb_engine`` sends unknown opcodes
-  and store errors instead.
+  arrives in ``S_RUN``, which gives HYP_PROG_ERROR. The ``prog_error`` test
+  of ``tb_engine`` sends unknown opcodes and store errors, not such a
+  program.
 - ``fth_frz.sv`` line 291: a mask short enough to end the compile without
   a walk (``mask_short``).
 - Saturation arms: ``fth_ras`` restart and good-decode streak counters
@@ -1829,6 +1832,51 @@ single arms at lines 264, 282, 292 and 312). In the run above none of them
 is in the uncovered list. The single arms were read from a ``tb_top`` build
 with line coverage on ``fth_llr_ingest.sv`` alone, running
 ``llr_first_beat`` with seed 1, before that run.
+
+Three unit cases have been added for the first three points since that
+run:
+
+- ``first_beat`` of ``make test-llr`` sends one-beat candidates at AL 1, 2
+  and 16, a first beat with a lane unkept and no TLAST, and beats ahead of
+  ``P`` while no batch is queued (lines 304 to 311 and the arm at line 247).
+- ``odd_e`` of ``make test-frz`` compiles three shortened codes whose E is
+  not a multiple of N / 32 (lines 146 to 148).
+- ``orphan_leaf`` of ``make test-engine`` sends leaves that no F or G
+  produced, after the header, after a left leaf and after a Comb (lines 246
+  and 247). A header word in ``S_RUN`` is not sent, because the design notes
+  do not give the outcome of a second ``OP_HEADER``.
+
+No DCI code reaches the one-bit leaf of ``fth_frz_walk``. In the reliability
+sequence of py3gpp 0.6.0, u = 2i + 1 is more reliable than u = 2i for every
+i. The pre-frozen set of a DCI code is made of whole sub-blocks and an even
+prefix, because E = 108 AL is a multiple of N / 32 at every level, so no
+information bit at an even u has a frozen neighbour above it. A check
+outside the make targets, with py3gpp 0.6.0 and the size, mode and
+pre-freeze rules of the design notes, found no such pair in any of the 589
+DCI codes. The leaf is reached only at the ports of fth_frz, with codes
+that fth_srch never requests. The ``odd_e`` phase also checks that the
+model's program of each of its codes holds such a leaf.
+
+We ran ``make coverage TESTS="engine llr frz" JOBS=1`` with these cases and
+the exclusion. The three tests passed, and every point named above was hit.
+The counts are 7 for the malformed first beat, 80 for the ahead beat with
+no batch queued, 18 for the one-bit leaf and 6 for the leaf in ``S_RUN``.
+The run fails on the seven cover points bound into ``tb_top``, which it
+does not build. For the three testbenches alone it gives the figures below.
+The same three testbenches before the new cases and the exclusion gave 186 of 187 lines
+of fth_frz, 179 of 188 branches of fth_llr and 220 of 221 lines of fth_pe,
+and the other figures were the same. The whole coverage run has not been
+repeated.
+
+=========  ==============  =================
+unit       lines hit       branches hit
+=========  ==============  =================
+fth_crc    45 of 46        58 of 60
+fth_frz    187 of 187      242 of 246
+fth_llr    95 of 96        183 of 186
+fth_path   47 of 47        52 of 52
+fth_pe     221 of 221      377 of 380
+=========  ==============  =================
 
 An earlier run also missed an arm of the old ``fth_llr_load``, in which a
 load port waited for its siblings to gather. That code went with the

@@ -262,11 +262,14 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   transfer is not detected.
 - Coverage points missed by every test of the last whole coverage run: a
   good first beat that is also the last of its candidate in
-  `fth_llr_ingest` (it cannot occur), a one-bit rate-1 leaf at stage 0 in
-  `fth_frz_walk` (not shown reachable), a leaf or header word arriving in
-  `S_RUN` of `fth_pe_seq`, and a few saturation arms
-  (`doc/verification.rst`, Coverage). Toggle coverage is not
-  collected.
+  `fth_llr_ingest`, a one-bit rate-1 leaf at stage 0 in `fth_frz_walk`, a
+  leaf or header word arriving in `S_RUN` of `fth_pe_seq`, and a few
+  saturation arms (`doc/verification.rst`, Coverage). Since that run the
+  first is excluded, because no legal stream reaches it, and new cases of
+  `make test-frz` and `make test-engine` reach the other two in a coverage
+  run of the llr, frz and engine testbenches. The one-bit leaf is reached
+  only with codes that no DCI batch gives. The whole coverage run has not
+  been repeated. Toggle coverage is not collected.
 - The job-accounting proof covers the status path from the status requests
   to the producer index and the error log (`make formal`). The write
   engine's done rule is assumed there and checked only in simulation. For
