@@ -324,6 +324,78 @@ The plusargs ``+BATCHES`` (random batches, 8 by default), ``+INGEST_MIN_PCT``
 and ``+MAX_CYCLES`` adjust the random test, the ingest threshold and the run
 watchdog.
 
+Power-up state
+~~~~~~~~~~~~~~
+
+Every Verilator build uses ``--x-initial unique``, and every run passes
+``+verilator+rand+reset+2``, so each variable without a reset starts from a
+value drawn from ``+verilator+seed``. The stimulus of ``tb_top`` and
+``tb_engine`` comes from their own generators, seeded by ``+SEED`` and
+``+seed``. A new ``+verilator+seed`` with the same stimulus seed therefore
+changes only the power-up state. The CI runs use one power-up seed per test.
+
+``make test-powerup`` runs ``net_smoke`` and ``al_levels`` in one ``tb_top``
+run for each power-up seed of ``POWERUP_SEEDS`` (1 to 8 by default), with
+``+SEED`` fixed at ``POWERUP_STIMULUS_SEED`` (1). It fails if any run fails.
+It is not part of CI. Logs are placed in ``$(BUILD)/powerup``.
+
+Note that Verilator 5.052 gives every element of one unpacked array the same
+value at power-up. Separate variables and separate instances get values of
+their own, and a memory built from one wrapper instance per word differs
+from word to word. The entries of one array never differ from each other.
+``+verilator+rand+reset+0`` and ``+1`` start every such value at all zeros
+and all ones instead.
+
+We ran the sweeps below with the stimulus seed at 1. "Zeros" and "ones" are
+runs with ``+verilator+rand+reset+0`` and ``+1``.
+
+============================  ========================  ==================================
+run                           power-up                  result
+============================  ========================  ==================================
+``make test-powerup``         seeds 1 to 8              8 passed, 0 failed
+``tb_top`` net_smoke          seeds 1 to 32, zeros and  all 38 pass with identical logs,
+                              ones on seeds 1 to 3      3,826 cycles in each
+``tb_top_trace`` net_smoke    seeds 1 to 16, zeros and  all 18 pass, port traces equal
+                              ones on seed 1            as below
+``tb_top`` al_levels          seeds 1 to 3              all pass
+``make test-top_main`` tests  seed 2                    13 of 13 pass (selfcheck not
+                                                        run)
+``tb_engine`` all tests       seeds 1 to 16, zeros and  all 18 pass with 1,247 checks
+                              ones on seed 1            and identical logs
+``tb_llr``                    seeds 1 to 8, zeros and   all 10 pass, 8,666 to 8,757
+                              ones on seed 1            checks
+============================  ========================  ==================================
+
+``tb_top_trace`` is the one-engine build whose port trace ``make
+netlist-test`` replays. We compared the trace of each run with that of seed
+1 in the way the netlist replay compares outputs. In every cycle from the
+second reset cycle on, the interrupt, PREADY, PSLVERR and every VALID and
+READY output were equal. Addresses, data, strobes, TLAST and TUSER were
+equal while their VALID was high, and PRDATA in both read access phases. The
+inputs differed only in the payloads of the AXI responses and the LLR stream
+while their VALID was low, because the testbench leaves those idle values as
+they were at power-up.
+
+``tb_llr`` shuffles its send order with ``order.shuffle()``, which draws
+from ``+verilator+seed``, and its sweep changes the stimulus as well. Its
+logs differ from the first completed candidate on, because the send order
+differs. ``tb_path``, ``tb_crc``, ``tb_enc``, ``tb_frz`` and ``tb_rm`` draw
+their stimulus from ``$urandom``, which the same seed starts. A power-up
+sweep of those cannot be told apart from a stimulus sweep, and we did not
+run one.
+
+These runs complement the gate-level tests. Verilator has two states. A run
+here shows whether a value drawn at power-up changes what the block does,
+but it cannot show whether an X would spread. The gate-level replay of
+``net_smoke`` showed X reaching AWVALID from the program word queue of an
+idle engine frame and from never-written LLR chunk flops (see "Tracing the
+X"). If the RTL acted on those values, a random parity error or a stale
+program word would be expected to change the result, the error counters or
+the timing in some of the power-up seeds. None of the runs above did, which
+points to pessimism of the mapped logic on values that the RTL discards. It
+does not prove it, because the sweep covers one stimulus and a value shared
+by every entry of an array.
+
 Encoder path
 ~~~~~~~~~~~~
 

@@ -93,6 +93,9 @@ continuous integration (`.ci/run`). Single parts:
   netlist then replays the inputs in Icarus, and its outputs must equal the
   RTL's in every cycle. `make netlist-rtl` runs both benches on the RTL in
   Verilator, which checks the benches and the trace.
+- `make test-powerup` (outside CI): `tb_top` runs `net_smoke` and
+  `al_levels` once for each power-up seed of `POWERUP_SEEDS` (1 to 8), with
+  the stimulus seed fixed, and fails on any failed run.
 - `make pnr DESIGN=<run>` (outside CI): placement and routing of a run of
   `syn/config.mk` in the OpenROAD flow, checked for routing, router DRC and
   setup and hold at both corners by `syn/check_layout.py`. DESIGN may name
