@@ -352,19 +352,29 @@ runs with ``+verilator+rand+reset+0`` and ``+1``.
 ============================  ========================  ==================================
 run                           power-up                  result
 ============================  ========================  ==================================
-``make test-powerup``         seeds 1 to 8              8 passed, 0 failed
+``make test-powerup``         seeds 1 to 8              8 passed, 0 failed, with identical
+                                                        logs
 ``tb_top`` net_smoke          seeds 1 to 32, zeros and  all 38 pass with identical logs,
                               ones on seeds 1 to 3      3,826 cycles in each
 ``tb_top_trace`` net_smoke    seeds 1 to 16, zeros and  all 18 pass, port traces equal
                               ones on seed 1            as below
-``tb_top`` al_levels          seeds 1 to 3              all pass
-``make test-top_main`` tests  seed 2                    13 of 13 pass (selfcheck not
+``tb_top`` reset              seeds 1 to 16, zeros and  all 18 pass with identical logs
+                              ones on seed 1
+``make test-top_main`` tests  seeds 1 to 3              13 of 13 pass in each, with
+                                                        identical logs (selfcheck not
                                                         run)
+``make test-top_enc`` tests   seeds 1 to 3              9 of 9 pass in each, with
+                                                        identical logs
+``make test-top_perf`` tests  seeds 1 to 3              4 of 4 pass in each, with
+                                                        identical logs
 ``tb_engine`` all tests       seeds 1 to 16, zeros and  all 18 pass with 1,247 checks
                               ones on seed 1            and identical logs
 ``tb_llr``                    seeds 1 to 8, zeros and   all 10 pass, 8,666 to 8,757
                               ones on seed 1            checks
 ============================  ========================  ==================================
+
+Identical logs have the same counts, records, rates and cycle counts in
+every line that the testbench prints.
 
 ``tb_top_trace`` is the one-engine build whose port trace ``make
 netlist-test`` replays. We compared the trace of each run with that of seed
