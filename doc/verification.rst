@@ -327,12 +327,13 @@ watchdog.
 Power-up state
 ~~~~~~~~~~~~~~
 
-Every Verilator build uses ``--x-initial unique``, and every run passes
+The RTL testbenches are built with ``--x-initial unique`` and run with
 ``+verilator+rand+reset+2``, so each variable without a reset starts from a
 value drawn from ``+verilator+seed``. The stimulus of ``tb_top`` and
 ``tb_engine`` comes from their own generators, seeded by ``+SEED`` and
 ``+seed``. A new ``+verilator+seed`` with the same stimulus seed therefore
-changes only the power-up state. The CI runs use one power-up seed per test.
+changes only the power-up state. In CI every run takes the same number for
+both seeds.
 
 ``make test-powerup`` runs ``net_smoke`` and ``al_levels`` in one ``tb_top``
 run for each power-up seed of ``POWERUP_SEEDS`` (1 to 8 by default), with
@@ -366,6 +367,8 @@ run                           power-up                  result
 ``make test-top_enc`` tests   seeds 1 to 3              9 of 9 pass in each, with
                                                         identical logs
 ``make test-top_perf`` tests  seeds 1 to 3              4 of 4 pass in each, with
+                                                        identical logs
+``make test-top_ras`` tests   seeds 1 to 3              11 of 11 pass in each, with
                                                         identical logs
 ``tb_engine`` all tests       seeds 1 to 16, zeros and  all 18 pass with 1,247 checks
                               ones on seed 1            and identical logs
