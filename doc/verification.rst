@@ -347,8 +347,9 @@ from word to word. The entries of one array never differ from each other.
 ``+verilator+rand+reset+0`` and ``+1`` start every such value at all zeros
 and all ones instead.
 
-We ran the sweeps below with the stimulus seed at 1. "Zeros" and "ones" are
-runs with ``+verilator+rand+reset+0`` and ``+1``.
+We ran the sweeps below with the stimulus seed at 1 where the row names no
+other. "Zeros" and "ones" are runs with ``+verilator+rand+reset+0`` and
+``+1``.
 
 ============================  ========================  ==================================
 run                           power-up                  result
@@ -357,6 +358,9 @@ run                           power-up                  result
                                                         logs
 ``tb_top`` net_smoke          seeds 1 to 32, zeros and  all 38 pass with identical logs,
                               ones on seeds 1 to 3      3,826 cycles in each
+``tb_top``, ``+SEED`` 2 to 5  seeds 1 to 4 for each     net_smoke and al_levels pass in
+                                                        all 16 runs, with identical logs
+                                                        for each stimulus seed
 ``tb_top_trace`` net_smoke    seeds 1 to 16, zeros and  all 18 pass, port traces equal
                               ones on seed 1            as below
 ``tb_top`` reset              seeds 1 to 16, zeros and  all 18 pass with identical logs
@@ -406,8 +410,8 @@ X"). If the RTL acted on those values, a random parity error or a stale
 program word would be expected to change the result, the error counters or
 the timing in some of the power-up seeds. None of the runs above did, which
 points to pessimism of the mapped logic on values that the RTL discards. It
-does not prove it, because the sweep covers one stimulus and a value shared
-by every entry of an array.
+does not prove it, because the sweep covers few stimuli and gives every
+entry of an array the same value.
 
 Encoder path
 ~~~~~~~~~~~~
