@@ -3867,6 +3867,9 @@ run    groups  cells    area (um2)    WC slack   failing   worst path (cells of 
 6      A to H  738,090  126,610       0.414 ns   0         ``u_core/o_pe_chunk[0]``  51 min 27 s
                                                            to a stage 3 LLR flop
                                                            of frame 1 (47)
+7      A to H  742,474  127,011       0.414 ns   0         ``u_core/o_pe_chunk[0]``  79 min 2 s
+                                                           to a stage 3 LLR flop
+                                                           of frame 0 (47)
 =====  ======  =======  ============  =========  ========  ========================  ===========
 
 The worst path of run 3 ran from a stage 7 macro read through its SECDED
@@ -3893,7 +3896,15 @@ end under 0.3 ns (``pre_place_margin.txt`` is empty). Its worst paths run
 from the chunk select register of fth_pe_core to the write enables of the
 stage 0 to 6 LLR flops, and the path group of H no longer shows among the
 ten worst. H costs 32,592 cells (4.6 %) against run 5, most of it the
-allocation of every stage in fth_pe_ptr. Before run 6 we timed the two
+allocation of every stage in fth_pe_ptr. Run 7 adds the reset of the entries
+of ``fth_pe_fifo`` (the program word queue of each frame and the rate-0
+queue of the leaf unit, 2,312 flops an engine), made for the gate-level
+tests (Fathom-SCL verification, "Gate-level tests"). It costs 4,384 cells
+(0.6 %) and leaves the slack and the worst path as they were. Its RTL is
+that of the current engine but for the split of the partial sums into
+stage modules, which a Yosys equivalence check proves to change no register
+or output (Fathom-SCL verification, "Equivalence of the partial-sum
+split"). Before run 6 we timed the two
 changed modules alone at list size 8 with ``make synth DESIGN="fth_pe_ptr
 fth_pe_prog"``, once on this RTL and once on a copy of the RTL before H with
 the same two runs added. A module alone has the port budget of a whole unit
