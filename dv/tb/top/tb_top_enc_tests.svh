@@ -256,8 +256,12 @@ class fth_top_enc_tests;
     longint bits;
     file = new();
     file.load(vector_path);
-    foreach (file.errors[i]) enc.fail({"enc_vectors: ", file.errors[i]});
     begin_test();
+
+    // The counts are cleared by begin_test, so file errors are counted after it
+    foreach (file.errors[i]) enc.fail({"enc_vectors: ", file.errors[i]});
+    if (file.vectors.size() == 0) enc.fail({"enc_vectors: no vector read from ", vector_path});
+
     foreach (file.vectors[v]) begin
       fth_uci_vector vector;
       fth_enc_job job;
