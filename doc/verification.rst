@@ -413,6 +413,9 @@ points to pessimism of the mapped logic on values that the RTL discards. It
 does not prove it, because the sweep covers few stimuli and gives every
 entry of an array the same value.
 
+The sweeps ran on the RTL before the entries of ``fth_pe_fifo`` were
+cleared at reset (see "Gate-level tests").
+
 Encoder path
 ~~~~~~~~~~~~
 
@@ -498,6 +501,9 @@ override the vector file and the sweep length.
    * - ``enc_vectors``
      - Every UCI vector through the encode ring, with TREADY stalls and AXI
        backpressure redrawn every 48 jobs, each frame compared beat by beat.
+       A vector file that cannot be read, or holds no vector, fails the
+       test. Before this check a missing file passed with 0 vectors,
+       because the file errors were counted before the counts were cleared.
      - passes, seeds 1 to 4
    * - ``enc_illegal``
      - Fifteen descriptors just outside the legal set (A of 0, 11, 1,013 and
