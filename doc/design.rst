@@ -4361,6 +4361,7 @@ fth_pe_seq      3,694   443.3      49.7 %  0       +0.693 ns  +0.015 ns  +1.002 
 fth_pe_restart  2,050   267.4      48.1 %  0       +1.056 ns  +0.038 ns  +1.177 ns  +0.050 ns  0    9 min
 fth_llr_stage   3,615   861.3      44.1 %  3       +0.840 ns  +0.013 ns  +1.276 ns  +0.018 ns  0    14 min
 fth_pe_ports    1,599   139.6      21.5 %  0       +0.673 ns  +0.096 ns  +0.992 ns  +0.059 ns  0    6 min
+fth_pe_bits     10,061  7,354.8    41.0 %  4       +0.605 ns  +0.073 ns  +1.490 ns  +0.032 ns  0    1 h 44 min
 ==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
 
 - fth_ras: the worst setup path at both corners runs from ``i_wdog_scale``
@@ -4397,6 +4398,12 @@ fth_pe_ports    1,599   139.6      21.5 %  0       +0.673 ns  +0.096 ns  +0.992 
   today's RTL (the others) with two threads (four for fth_path), on a
   machine that ran synthesis, simulation and a second layout beside them.
   Each small run peaked at 1.6 to 2.4 GB.
+- fth_pe_bits: the worst setup path at both corners runs from a read of a
+  bit-memory macro to ``bits_r``, and the worst hold paths are ``i_init``
+  into a data register at WC and a scrub address register into a macro
+  address at BC. The run took today's RTL with two threads on a machine
+  that ran two other layouts, synthesis and a CI run beside it. Detailed
+  routing took most of the time and the run peaked at 5.7 GB.
 
 These runs have not finished and have no figures of the routed design:
 
@@ -4423,11 +4430,17 @@ These runs have not finished and have no figures of the routed design:
   routing, and the kernel ended it for lack of memory at 8.9 GB, 90 % into
   the first pass with 1,911 violations left, while a whole CI run went on
   beside it. It has no DRC count or corner report.
-- ``fth_crc_buf`` (18,449 cells before placement) reached detailed routing
-  on the RTL of the last landing, whose fth_crc_buf is today's. It was
-  stopped by hand in the second pass, after 95 minutes of routing at
-  6.7 GB with two threads and about 9,000 violations left, to free memory
-  for the gate-level tests.
+- ``fth_crc_buf`` (18,449 cells before placement) ran twice, each time to
+  detailed routing. The first run was stopped by hand in the second pass,
+  after 95 minutes of routing at 6.7 GB with two threads and about 9,000
+  violations left, to free memory for the gate-level tests. The second run,
+  on today's RTL, met setup and hold after global routing (+0.936 ns and
+  +0.024 ns over both corners, 17,947 cells in 2,130 um2, 39.7 %
+  utilization). We stopped it 60 % into the first pass of detailed
+  routing, after 50 minutes at 5.1 GB with 6,231 violations, to free
+  memory for the Icarus compile of the gate-level tests. Both runs left
+  more violations in the first passes than the other runs of its size,
+  and neither has a DRC count or corner report.
 - ``fth_pe_ptr`` and ``fth_pe_prog`` were started on today's RTL and had
   not finished when the session's jobs ended. ``fth_dma`` and
   ``fth_pe_wide_mem`` were queued behind them. ``fth_dma`` was started in
