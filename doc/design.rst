@@ -4362,6 +4362,7 @@ fth_pe_restart  2,050   267.4      48.1 %  0       +1.056 ns  +0.038 ns  +1.177 
 fth_llr_stage   3,615   861.3      44.1 %  3       +0.840 ns  +0.013 ns  +1.276 ns  +0.018 ns  0    14 min
 fth_pe_ports    1,599   139.6      21.5 %  0       +0.673 ns  +0.096 ns  +0.992 ns  +0.059 ns  0    6 min
 fth_pe_bits     10,061  7,354.8    41.0 %  4       +0.605 ns  +0.073 ns  +1.490 ns  +0.032 ns  0    1 h 44 min
+fth_csr         25,393  3,600.4    41.7 %  0       +0.616 ns  +0.053 ns  +0.978 ns  +0.052 ns  0    2 h 28 min
 ==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
 
 - fth_ras: the worst setup path at both corners runs from ``i_wdog_scale``
@@ -4404,6 +4405,12 @@ fth_pe_bits     10,061  7,354.8    41.0 %  4       +0.605 ns  +0.073 ns  +1.490 
   address at BC. The run took today's RTL with two threads on a machine
   that ran two other layouts, synthesis and a CI run beside it. Detailed
   routing took most of the time and the run peaked at 5.7 GB.
+- fth_csr: the worst setup path at both corners is the ERRLOG_POP write
+  from ``i_paddr`` to the grant of the error ports (``o_log_ready``), the
+  path that was already the worst before placement. The worst hold paths
+  are ``i_pwdata`` into a register at WC and an error log entry onto itself
+  at BC. This was the fourth start of the run, on today's RTL with four
+  threads. Detailed routing needed four passes and peaked at 8.6 GB.
 
 These runs have not finished and have no figures of the routed design:
 
@@ -4424,12 +4431,6 @@ These runs have not finished and have no figures of the routed design:
   13.7 GB and 20 % of the first pass, while the tests of other work used
   most of the remaining memory. Neither run has a DRC count or a corner
   report, so the leaf sort has no finished layout.
-- ``fth_csr`` was started three times. The first two were stopped, in
-  the first and second rounds, to leave the machine to other runs. The
-  third, on today's RTL with the registered APB read, reached detailed
-  routing, and the kernel ended it for lack of memory at 8.9 GB, 90 % into
-  the first pass with 1,911 violations left, while a whole CI run went on
-  beside it. It has no DRC count or corner report.
 - ``fth_crc_buf`` (18,449 cells before placement) ran twice, each time to
   detailed routing. The first run was stopped by hand in the second pass,
   after 95 minutes of routing at 6.7 GB with two threads and about 9,000
