@@ -2197,6 +2197,20 @@ the parts kept both busy, which is worked out and not measured.
 ``llr_first_beat`` is the last test of ``top_main``. On seed 1 it takes
 6,765 of the group's 232,423 simulated cycles (2.9 %).
 
+The latest whole run, on the RTL with the partial sums split by stage, the
+round-robin step in ``fth_pkg``, the entry reset of ``fth_pe_fifo`` and the
+new llr, frz and engine cases, passed in 77 minutes (4,590 seconds for
+``make ci``) in a fresh clone with an empty HOME. The eight-core machine ran
+two to three layout runs, the gate-level compile and replay and helper
+simulations beside it, with a load of 11 to 28 and its memory nearly full.
+The tests with coverage took 3,979 seconds (25 passed, 100.0 % of lines and
+99.4 % of branches, 10 of 10 cover points), and the mutants ended last (27
+killed, 1 proved equivalent, 2 waived). The run used 227 minutes of user
+and 17 of system processor time. That is far more than the 158 of the run
+before for about the same work, because processor time grows when eight
+cores are shared by twice as many threads, so it gives no useful two-core
+figure.
+
 Formal proofs
 -------------
 

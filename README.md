@@ -178,31 +178,25 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
 ## Known issues
 
 - fth_top with four engines has not been synthesized since the engine's
-  fail paths were restructured, because its join and timing steps need 7 to
-  12 GB and could not run beside the layout runs. The one-engine top level
-  stands for it: `make synth DESIGN=fth_top_e1` on today's RTL (timing step
-  run on its own after a `SYNTH_TIMING=0` run) meets 384 MHz before
-  placement with 0.414 ns and no end under 0.3 ns, 1,196,390 cells, and the
-  engine alone (`make synth DESIGN=fth_pe`, 738,090 cells) with the same
-  0.414 ns. The instruction queue head to slot count path of the engine was
-  split (design notes, "Failing paths", group H, about 32,600 cells an
-  engine) and the APB read path of fth_csr was put on flops.
-- Layout (`make pnr`) is unfinished. Eight runs are finished and pass
+  fail paths were restructured. Its join and timing steps need 7 to 12 GB,
+  and each of its three attempts was stopped to leave memory to layout
+  runs and the gate-level tests (the last during its shell synthesis). We
+  list it as a miss. The one-engine top level stands for it: `make synth
+  DESIGN=fth_top_e1` met 384 MHz before placement with 0.414 ns and no end
+  under 0.3 ns, 1,196,390 cells, on the RTL before the queue entry reset of
+  the engine, and the engine with that reset (`make synth DESIGN=fth_pe`,
+  run 7 of the design notes) meets with the same 0.414 ns, 742,474 cells.
+- Layout (`make pnr`) is unfinished. LAYOUT_DONE runs are finished and pass
   (see Measured results). The leaf statistics and eight-key sort
   (`fth_pe_leaf`, 56,809 cells at list size 8) ran twice and both runs
   reached detailed routing with setup and hold met after global routing
   (best +0.006 ns setup and +0.048 ns hold at WC, 64,017 cells, 43 %
-  utilization), but neither finished: the first was stopped on a heavily
-  loaded machine and the kernel ended the second for lack of memory at
-  13.7 GB, so the leaf sort has no DRC count or corner report. fth_csr
-  (about 25,000 cells) was started three times and the kernel ended the
-  third in detailed routing at 8.9 GB, beside a CI run. fth_crc_buf was
-  stopped in detailed routing to free memory, and fth_dma, fth_pe_ptr and
-  fth_pe_prog have not finished. The runs of fth_crc_proof, the proof-size
-  frame and core, the fth_llr load ports, the engine's decide, array and
-  bit-memory modules, fth_pe_wide_mem and the submodules of fth_frz,
-  fth_srch, fth_enc and fth_rm have never finished or never started. A run
-  of 25,000 to 30,000 cells needs 9 to 10 GB in detailed routing.
+  utilization), but neither finished, for load and then memory, so the
+  leaf sort has no DRC count or corner report. fth_crc_buf ran twice and
+  both runs were stopped in detailed routing to free memory (best after
+  global routing +0.936 ns setup and +0.024 ns hold). We list both as
+  misses. LAYOUT_OPEN A run of 25,000 to 30,000 cells needs 9 to 10 GB in
+  detailed routing, and only one such run fits beside other work here.
 - Some logic has no layout run at its shipped size. The load ports of
   fth_llr (59,157 cells) are laid out with a window of four words, which
   shortens their worst path from 41 to 34 cells of logic. Of the partial
@@ -239,10 +233,12 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   worst load found is 48 cycles, in the write clash case, and the
   worst-order case of the bound reaches 45.
 - A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
-  two-core machine. The last whole run passed in 52 minutes on eight cores
-  shared with layout and simulation jobs and used 158 minutes of processor
-  time, so two cores would need about 79 minutes. That is worked out, not measured (Fathom-SCL verification, "Run
-  time in CI").
+  two-core machine. The run before last passed in 52 minutes on eight
+  cores shared with layout and simulation jobs and used 158 minutes of
+  processor time, so two cores would need about 79 minutes, which is worked
+  out and not measured. The last run passed in 77 minutes on eight cores
+  with a load of 11 to 28 beside it (Fathom-SCL verification, "Run time in
+  CI").
 - The replay of `net_smoke` on the `fth_top_e1` netlist (`make
   netlist-test`) fails. With the row banks of fth_enc_xform and the stack
   depth of fth_frz_walk cleared at reset, the coded-bit frame and the first
