@@ -1854,6 +1854,12 @@ passed.
      - 1,111 of 1,113 (99.8 %)
      - 1,916 of 1,930 (99.3 %)
 
+The latest whole CI run (see "Run time in CI"), with the new llr, frz and
+engine cases and the exclusion of the first beat with TLAST, gave 1,112 of
+1,112 lines (100.0 %) and 1,910 of 1,922 branches (99.4 %). Its per-unit
+figures are in ``build/coverage/report/summary.txt`` of that run, and the
+table above is of the run before it.
+
 Every cover point was reached:
 
 .. list-table::

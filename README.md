@@ -146,7 +146,7 @@ seed 1.
 | UCI vectors bit-identical through `fth_top` | every vector | 867 of 867, and 5,000 of 5,000 random (A, E) | `make test-top_enc` (enc_vectors), `make enc-sweep` |
 | injection to posted error | 2,000 cycles | 387 cycles at most on seed 1, 349 and 388 on seeds 2 and 3 (memory errors, watchdog, AXI errors) | `make test-top_ras` |
 | scrub after reset | covers every RAM | 2,048 cycles | `make test-top_ras` (ras_reset) |
-| RTL line and branch points hit, after exclusions | 90 % | 99.8 % of lines, 99.3 % of branches, 10 of 10 cover points | `make coverage` |
+| RTL line and branch points hit, after exclusions | 90 % | 100.0 % of lines (1,112 of 1,112), 99.4 % of branches (1,910 of 1,922), 10 of 10 cover points | `make coverage` |
 | block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model at the shipped thresholds (4095) | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
@@ -265,12 +265,12 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   good first beat that is also the last of its candidate in
   `fth_llr_ingest`, a one-bit rate-1 leaf at stage 0 in `fth_frz_walk`, a
   leaf or header word arriving in `S_RUN` of `fth_pe_seq`, and a few
-  saturation arms (`doc/verification.rst`, Coverage). Since that run the
-  first is excluded, because no legal stream reaches it, and new cases of
-  `make test-frz` and `make test-engine` reach the other two in a coverage
-  run of the llr, frz and engine testbenches. The one-bit leaf is reached
-  only with codes that no DCI batch gives. The whole coverage run has not
-  been repeated. Toggle coverage is not collected.
+  saturation arms (`doc/verification.rst`, Coverage). The first is now
+  excluded, because no legal stream reaches it, and new cases of `make
+  test-frz` and `make test-engine` reach the other two. The latest whole
+  coverage run has every line, and 12 branch points are still missed,
+  among them the saturation arms. The one-bit leaf is reached only with
+  codes that no DCI batch gives. Toggle coverage is not collected.
 - The job-accounting proof covers the status path from the status requests
   to the producer index and the error log (`make formal`). The write
   engine's done rule is assumed there and checked only in simulation. For
