@@ -1459,7 +1459,33 @@ target                  design                result
                                               peak in the compile
 ``make netlist-reset``  third netlist         not run, for lack of memory
                                               beside the other jobs
+``make netlist-test``   fourth netlist        FAILED, the same as the second
+                                              and third: AWVALID X from cycle
+                                              2,527, WVALID from 2,528, 2,752
+                                              mismatches in 3,889 compared
+                                              cycles, 1,937 s in Icarus, 12 GB
+                                              peak in the compile
+``make netlist-reset``  fourth netlist        passed: every control output
+                                              known in all 3,072 cycles
+                                              checked, SCRUB_BUSY 0 at cycle
+                                              2,053 after release, 1,435 s,
+                                              12 GB peak in the compile
 ======================  ====================  ==================================
+
+The fourth netlist was made from the RTL with the entries of
+``fth_pe_fifo`` cleared at reset, the change proposed at the end of
+"Tracing the X" (``make synth DESIGN=fth_pe``, run 7 of the engine, and
+``make synth DESIGN=fth_top_e1 SYNTH_TIMING=0``, 79 and 78 minutes side by
+side). Its RTL is today's but for two changes that Yosys proves equivalent,
+the partial sums split by stage ("Equivalence of the partial-sum split")
+and the round-robin step in ``fth_pkg``. The trace was recorded from
+today's RTL. The replay failed exactly as before, so clearing the program
+word queue does not keep the X out of the CRC entry buffer, and the X
+reaches it, or the sequencer, by another route. We had no time left for a
+new trace, and the VPI watch of the last trace was a scratch tool outside
+the repository. This was the second attempt at a fix, so the failure is
+listed as a miss in the README. The next step is a new trace of cycles
+2,480 to 2,527 on this netlist.
 
 The failure on the first netlist is the same as on the netlist before the
 LLR sub-banks. On the second netlist every compared output equals the

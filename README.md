@@ -166,13 +166,16 @@ not finished.
 The gate-level tests use the netlist of `fth_top_e1`: fth_top with one
 engine (`NUM_ENGINES = 1`), synthesized from the same RTL as the four-engine
 build and joined with the fth_pe netlist of the same run. The last netlist
-was made from today's RTL (`make synth DESIGN=fth_pe` and `make synth
-DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
+was made from the RTL with the entry reset of the engine's queues (`make
+synth DESIGN=fth_pe` and `make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`),
+before two later changes that Yosys proves equivalent (the partial sums
+split by stage and the round-robin step in `fth_pkg`). The trace is of
+today's RTL. Its results:
 
 | target | check | last result |
 |---|---|---|
-| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | not run on the last netlist, because its Icarus compile needs about 12 GB and could not run beside the other jobs; on the netlist before the LLR sub-banks it passed, every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release |
-| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | FAILED: the coded-bit frame and the first AXI write now match the RTL, but AWVALID is X from cycle 2,527 and WVALID from 2,528 where the RTL has 0, 2,752 mismatches in 3,889 compared cycles (1,122 s in Icarus, 12 GB for the compile) |
+| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | passed on the last netlist: every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release (1,435 s in Icarus, 12 GB for the compile) |
+| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | FAILED on the last netlist as on the one before: every compared output equals the RTL's up to cycle 2,526, including the coded-bit frame and the first AXI write, but AWVALID is X from cycle 2,527 and WVALID from 2,528 where the RTL has 0, 2,752 mismatches in 3,889 compared cycles (1,937 s in Icarus, 12 GB for the compile) |
 | `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed on the RTL before the engine's head registers and the registered APB read: scrub done 2,053 cycles after release, 3,889 of 3,891 trace cycles compared with no difference |
 
 ## Known issues
@@ -240,19 +243,19 @@ DESIGN=fth_top_e1 SYNTH_TIMING=0`). Its results:
   with a load of 11 to 28 beside it (Fathom-SCL verification, "Run time in
   CI").
 - The replay of `net_smoke` on the `fth_top_e1` netlist (`make
-  netlist-test`) fails. With the row banks of fth_enc_xform and the stack
-  depth of fth_frz_walk cleared at reset, the coded-bit frame and the first
-  AXI write match the RTL, but AWVALID is X from cycle 2,527 and WVALID
-  from 2,528, during the decode of the search batch and 320 cycles before
-  the RTL's first record write. A trace outside the make targets followed
-  it from the CRC entry buffer of fth_crc (cycle 2,483) through the node
-  error, the sequencer and the result port to the record writer. The entry
-  bits came from the program word queue of the other frame, which has no
-  reset and had never been written. Whether the RTL writes that entry or
-  the mapped logic lets an X through a held write is not settled, and an
-  X from never-written LLR chunk flops reached the sequencer in the same
-  cycle. No fix has been made, and `make netlist-reset` has not been run on
-  this netlist (Fathom-SCL verification, "Gate-level tests").
+  netlist-test`) fails, and we list it as a miss after two attempts at a
+  fix. Every compared output equals the RTL's up to cycle 2,526, but
+  AWVALID is X from cycle 2,527 and WVALID from 2,528, during the decode of
+  the search batch. A trace outside the make targets followed the X from
+  the CRC entry buffer of fth_crc through the node error, the sequencer and
+  the result port to the record writer, with the entry bits coming from the
+  never-written program word queue of the other frame and a second X from
+  never-written LLR chunk flops. Clearing the queue entries at reset (the
+  second attempt) left the failure exactly as it was, so the X reaches the
+  buffer by another route. A power-up sweep of the RTL over 3 to 32 seeds
+  found no behaviour that depends on power-up state (Fathom-SCL
+  verification, "Power-up state" and "Gate-level tests"). `make
+  netlist-reset` passes on the same netlist.
 - The rate matcher sends fewer than 16 coded bits per cycle for E below 128,
   because its lane group spans at most two short columns of the interleaver
   triangle. This follows from the design and is not measured: `make test-rm`
