@@ -4363,6 +4363,8 @@ fth_llr_stage   3,615   861.3      44.1 %  3       +0.840 ns  +0.013 ns  +1.276 
 fth_pe_ports    1,599   139.6      21.5 %  0       +0.673 ns  +0.096 ns  +0.992 ns  +0.059 ns  0    6 min
 fth_pe_bits     10,061  7,354.8    41.0 %  4       +0.605 ns  +0.073 ns  +1.490 ns  +0.032 ns  0    1 h 44 min
 fth_csr         25,393  3,600.4    41.7 %  0       +0.616 ns  +0.053 ns  +0.978 ns  +0.052 ns  0    2 h 28 min
+fth_pe_prog     8,510   1,085.9    40.7 %  0       +0.696 ns  +0.035 ns  +1.157 ns  +0.055 ns  0    56 min
+fth_enc_crc     5,458   702.8      40.4 %  0       +1.380 ns  +0.017 ns  +1.647 ns  +0.043 ns  0    1 h 0 min
 ==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
 
 - fth_ras: the worst setup path at both corners runs from ``i_wdog_scale``
@@ -4411,6 +4413,19 @@ fth_csr         25,393  3,600.4    41.7 %  0       +0.616 ns  +0.053 ns  +0.978 
   are ``i_pwdata`` into a register at WC and an error log entry onto itself
   at BC. This was the fourth start of the run, on today's RTL with four
   threads. Detailed routing needed four passes and peaked at 8.6 GB.
+- fth_pe_prog: the worst setup path at WC runs from the head pointer of
+  the program word queue to ``o_crc_entry``, and at BC from ``i_crc_ready``
+  to ``o_crc_valid``. The worst hold paths are ``i_stop`` into
+  ``parsing_r`` at WC and a queue entry onto itself at BC. The run took the
+  RTL with the queue entry reset. Its first detailed routing was ended by
+  the kernel for lack of memory, and it was resumed from the global route
+  with ``LAYOUT_RESUME=1`` and four threads. The run time counts the
+  resumed routing only, and the run peaked at 3.9 GB.
+- fth_enc_crc: the worst setup paths are a shift register to the aligned
+  payload at WC and ``o_done`` to ``o_wdata_even`` at BC, and the worst hold
+  paths ``i_shift`` into ``shift_r`` at WC and the last-beat flag into
+  ``o_done`` at BC. It was resumed from the global route in the same way
+  after the kernel ended its first detailed routing, and peaked at 2.6 GB.
 
 These runs have not finished and have no figures of the routed design:
 
@@ -4442,12 +4457,14 @@ These runs have not finished and have no figures of the routed design:
   memory for the Icarus compile of the gate-level tests. Both runs left
   more violations in the first passes than the other runs of its size,
   and neither has a DRC count or corner report.
-- ``fth_pe_ptr`` and ``fth_pe_prog`` were started on today's RTL and had
-  not finished when the session's jobs ended. ``fth_dma`` and
-  ``fth_pe_wide_mem`` were queued behind them. ``fth_dma`` was started in
-  the first round and did not finish.
+- ``fth_pe_ptr`` was started once, on the RTL of group H, and had not
+  finished when the jobs of its round ended. ``fth_dma`` had one start
+  and did not finish.
+- ``fth_enc_ins`` was ended by the kernel for lack of memory in its first
+  start and restarted, and had not finished detailed routing when the
+  session's jobs ended.
 
-The runs of ``fth_crc_proof``, ``fth_pe_frame_proof``,
-``fth_pe_core_proof``, ``fth_llr_load_window4``, ``fth_pe_decide``,
-``fth_pe_array``, ``fth_pe_bits`` and of the submodules of fth_frz,
-fth_srch, fth_enc and fth_rm have not been started.
+The runs of ``fth_pe_wide_mem``, ``fth_pe_psum_s8``, ``fth_pe_psum_s7``, ``fth_crc_proof``,
+``fth_pe_frame_proof``, ``fth_pe_core_proof``, ``fth_llr_load_window4``,
+``fth_pe_decide``, ``fth_pe_array``, ``fth_enc_xform`` and of the
+submodules of fth_frz, fth_srch and fth_rm have not been started.

@@ -151,11 +151,12 @@ seed 1.
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
 The synthesis figures of every unit are in `doc/design.rst` ("Synthesis").
-Eight layout runs are finished, each with every net routed, no router DRC
+Twelve layout runs are finished, each with every net routed, no router DRC
 violation and positive setup and hold slack at WC and BC (`make pnr
-DESIGN=<run>`): fth_ras, fth_path (the metric update and split loop at list
-size 8), and the LLR ingest, one LLR sub-bank, the LLR staging, and the
-engine's sequencer, restart and port modules. Units of up to about 40,000
+DESIGN=<run>`): fth_ras, fth_csr, fth_path (the metric update and split
+loop at list size 8), the LLR ingest, one LLR sub-bank, the LLR staging,
+the engine's program queue, sequencer, restart, port and bit-memory
+modules, and the CRC attach of fth_enc. Units of up to about 40,000
 cells are runs of their own, and larger units are laid out at the proof
 size of `fth_pkg` or by their submodules. `doc/design.rst` ("Layout") says
 which run stands for which unit, what each leaves out and which runs have
@@ -189,7 +190,7 @@ today's RTL. Its results:
   under 0.3 ns, 1,196,390 cells, on the RTL before the queue entry reset of
   the engine, and the engine with that reset (`make synth DESIGN=fth_pe`,
   run 7 of the design notes) meets with the same 0.414 ns, 742,474 cells.
-- Layout (`make pnr`) is unfinished. LAYOUT_DONE runs are finished and pass
+- Layout (`make pnr`) is unfinished. Twelve runs are finished and pass
   (see Measured results). The leaf statistics and eight-key sort
   (`fth_pe_leaf`, 56,809 cells at list size 8) ran twice and both runs
   reached detailed routing with setup and hold met after global routing
@@ -198,8 +199,14 @@ today's RTL. Its results:
   leaf sort has no DRC count or corner report. fth_crc_buf ran twice and
   both runs were stopped in detailed routing to free memory (best after
   global routing +0.936 ns setup and +0.024 ns hold). We list both as
-  misses. LAYOUT_OPEN A run of 25,000 to 30,000 cells needs 9 to 10 GB in
-  detailed routing, and only one such run fits beside other work here.
+  misses. fth_dma and fth_pe_ptr have had one start
+  each and did not finish. The runs of fth_pe_wide_mem, the partial-sum
+  stages 7 and 8, fth_crc_proof, the proof-size frame and core, the fth_llr load
+  ports, the engine's decide and array modules and the submodules of
+  fth_frz, fth_srch, fth_rm and fth_enc but its CRC attach have never
+  finished. A
+  run of 25,000 to 30,000 cells needs 9 to 10 GB in detailed routing, and
+  only one such run fits beside other work here.
 - Some logic has no layout run at its shipped size. The load ports of
   fth_llr (59,157 cells) are laid out with a window of four words, which
   shortens their worst path from 41 to 34 cells of logic. Of the partial
