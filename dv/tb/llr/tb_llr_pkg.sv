@@ -334,15 +334,12 @@ package tb_llr_pkg;
       return total;
     endfunction
 
-    // A candidate of one beat with TLAST and lanes 0 to lanes - 1 kept
+    // A candidate of one beat with TLAST and lanes 0 to lanes - 1 kept, each
+    // a zero LLR
     function int send_one(int seq, int cand, int lanes);
-      tb_beat_t beat;
-      beat.data = {rng.next(), rng.next()};
-      beat.keep = LLR_LANES'((32'(1) << lanes) - 1);
-      beat.last = 1'b1;
-      beat.user = {BATCH_SEQ_W'(seq), CAND_W'(cand)};
-      queue.push_back(beat);
-      return 1;
+      int llrs[];
+      llrs = new[lanes];
+      return send(seq, cand, llrs);
     endfunction
   endclass
 
