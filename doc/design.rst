@@ -3,9 +3,9 @@ Fathom-SCL design notes
 
 Fathom-SCL decodes PDCCH candidates with four CRC-aided list-8 polar decoders
 and encodes uplink control payloads. It runs on one 384 MHz clock with one
-synchronous active-low reset. These notes describe the microarchitecture as
-built. The ports, registers and memory formats seen by software are in
-``interface.rst``.
+synchronous active-low reset. These notes describe the microarchitecture.
+The ports, registers and memory formats seen by software are given in the
+Fathom-SCL interface specification.
 
 Units
 -----
@@ -122,8 +122,7 @@ A frame starts with one live path, path 0, at metric 0. In the rules below
   current parity, so every survivor has even parity.
 
 The least reliable bit of an SPC node is settled by the parity rule, so an
-SPC node takes ``min(L, M) - 1`` splits. The architecture plan counted the
-parity decision as one more split step, merged into the last.
+SPC node takes ``min(L, M) - 1`` splits.
 
 Split selection
 ~~~~~~~~~~~~~~~
@@ -336,8 +335,8 @@ both frames ask for a step    one frame waits one cycle
 two leaves finish together    the second done waits one cycle
 ============================  =========================================
 
-The unit test measured 1, 3 and 15 cycles for R0, REP and a 7-split R1 leaf,
-and 19 cycles for the longest leaf with both frames busy. Forty 7-split
+``make test-path`` measures 1, 3 and 15 cycles for R0, REP and a 7-split R1
+leaf, and 19 cycles for the longest leaf with both frames busy. Forty 7-split
 leaves take 641 cycles on one frame and 642 cycles on both.
 
 A start (``i_init_valid``) sets path 0 live at metric 0. A start during a leaf
@@ -673,8 +672,8 @@ previous answer has left the buffer.
   beat of the answer, and pulses ``o_err_uncorr``. Earlier beats have already
   left, so fth_enc must fail the job on the first beat with ``err``.
 
-With ``i_emask_ready`` high and no decode compile in the way, the testbench
-measured these latencies from the cycle the request is taken.
+With ``i_emask_ready`` high and no decode compile in the way, ``make
+test-frz`` measures these latencies from the cycle the request is taken.
 
 =========  ==========  =========
 N          first beat  last beat
@@ -687,8 +686,8 @@ N          first beat  last beat
 =========  ==========  =========
 
 A code that uses the minimum-weight row takes two cycles more. At the top
-level, the ``enc_vectors`` test of ``make test-top_enc`` sent all 867 UCI
-vectors through fth_frz and fth_enc on seed 1, and every frame matched.
+level, the ``enc_vectors`` test of ``make test-top_enc`` sends all 867 UCI
+vectors through fth_frz and fth_enc, and every frame matches on seed 1.
 
 Arbitration
 ~~~~~~~~~~~
@@ -745,8 +744,8 @@ FIFO of its own. Each FIFO is a separate array of 516 bits.
   address path, so a read granted in the cancel cycle still runs and its word
   is dropped on return.
 
-With ``i_prog_ready`` always high the testbench measured 0.977 words a cycle
-into one frame streaming alone (85 words in 87 cycles) and 0.997 words a
+With ``i_prog_ready`` always high, ``make test-frz`` measures 0.977 words a
+cycle into one frame streaming alone (85 words in 87 cycles) and 0.997 words a
 cycle in total with all eight frames streaming the longest program at once,
 about 0.12 words, or half an entry, a cycle per frame.
 
@@ -763,12 +762,13 @@ Errors and reset
   fails the compile. A parity error in the answer buffer is handled as in
   "Encode masks".
 - Reset clears the key table, the counts, the streams, any compile, the held
-  encode request, the answer and the walk's stack depth. The depth is
-  cleared again at the start of every walk, but the mapped clear of one bit
-  reads another, so without the reset a gate-level run from X keeps it X
-  (Fathom-SCL verification, "Gate-level tests"). ``o_cmp_ready``, ``o_prog_req_ready``,
-  ``o_emask_req_ready`` and ``o_emask_valid`` are low while reset is
-  asserted, and a request is accepted in the first cycle after it.
+  encode request, the answer and the walk's stack depth. The depth is also
+  cleared at the start of every walk, but the mapped clear of one bit reads
+  another, so it needs the reset for a gate-level run from X (Fathom-SCL
+  verification, "Gate-level tests").
+- ``o_cmp_ready``, ``o_prog_req_ready``, ``o_emask_req_ready`` and
+  ``o_emask_valid`` are low while reset is asserted, and a request is
+  accepted in the first cycle after it.
 
 Unit test
 ~~~~~~~~~
@@ -840,27 +840,6 @@ worst encode wait from its request  489 and 509 cycles beyond the latency
 The meeting phase checks 100 cycles for a compile request, 450 cycles of
 decode compiles for an encode request, and 550 cycles in all for an encode
 request that also waits for the mask ahead of it.
-
-Synthesis
-~~~~~~~~~
-
-``make synth DESIGN=fth_frz`` (ASAP7, 384 MHz, before placement, reset paths
-left to the placed design) gives these figures. The register-to-register
-figure comes from a further report on the same netlist.
-
-==================================  ======================================
-result                              value
-==================================  ======================================
-standard cells                      94,707 (15,135 flip-flops)
-macros                              4 (fakeram7_2048x39)
-area                                26,435.7 um2, 12,887.7 in cells
-largest inferred memory             256 x 8 bits, every one under 4,096
-worst setup slack, slow corner      +0.817 ns, no failing endpoint
-worst path                          ``i_prog_cancel_frame[0]`` to
-                                    ``o_prog_data[43]``, 12 cells
-worst register to register          +1.271 ns, fth_frz_crc pattern
-                                    gearbox
-==================================  ======================================
 
 fth_llr
 -------
