@@ -1285,49 +1285,21 @@ read, so the first beats leave earlier.
 Mixed batch at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the sub-banks, ``perf_mixed`` of ``make test-top_perf`` (seed 1) writes
-its last record 7,476 cycles after the last LLR. The figure of 7,388 for
-the RTL before the sub-banks comes from a coverage run. A plain build of the
-commit before the sub-banks gives 7,393, also with another random initial
-state, and we did not trace the five cycles. With ``+PERF_TRACE`` in
-``TOP_RUN_FLAGS`` the test prints the candidate events, the compiles and the
-dispatch, load, first instruction, result and record of every hypothesis.
-We ran the perf group with this trace in a plain build of both RTL
-versions, the earlier one on a copy of its own testbench. The batch content
-and outcomes are the same in both runs (16 detections, 15 CRC failures, 33
-early stops).
+In ``perf_mixed`` of ``make test-top_perf`` (seed 1) every load takes 33 to
+37 cycles from request to last beat, so fth_llr does not set the time of
+the last record. The 16 compiles run one at a time, 210 to 345 cycles each
+by N, and late in the batch every hypothesis goes to the second frame of a
+busy engine, where its decode time depends on the other frame. The last
+record is therefore set by how the final decodes pack onto the engine
+frames, and a change of a few cycles upstream moves it either way. On the
+RTL before the older frame was given the macros first, the test alone
+(``make test-top TOP_TEST=perf_mixed TOP_SEED=<seed>``) wrote its last
+record 7,390 cycles after the last LLR on average over seeds 1 to 24, and
+7,517 at most.
 
-====================================  ==================  ==================
-seed 1, cycles                        before sub-banks    sub-banks
-====================================  ==================  ==================
-load, request to last beat            39 to 85 (53.1)     33 to 37 (35.3)
-dispatch to first instruction, mean   93.9                76.8
-last compile done, after last LLR     3,981               3,979
-mean record write, after last LLR     3,783               3,741
-second-last record, after last LLR    7,341               7,114
-last record (hypothesis 63)           7,393               7,476
-====================================  ==================  ==================
-
-The extra cycles do not come from fth_llr. Every load is shorter, and 50 of
-the 64 records are written earlier. The 16 compiles run one at a time, 210
-to 345 cycles each by N, and end within two cycles of each other in the two
-runs. From the 23rd dispatch on every hypothesis goes to the second frame of
-a busy engine, where the decode time depends on the other frame. Frames
-that end earlier change the dispatch order at the last compile. Two frames
-free up just before program 15 is ready, so hypotheses 42 and 44 go ahead
-of 35 and 39, which need it. The eight frames then end in a different pattern. Hypothesis
-63 waits for the first of them, is dispatched 53 cycles later (6,545
-against 6,492) and takes 30 cycles longer to its record on a shared engine.
-The last record is therefore set by how the final decodes pack onto the
-frames, and a change of a few cycles upstream moves it either way.
-
-Other payloads and RNTIs show the same. Over seeds 1 to 24 of ``make
-test-top TOP_TEST=perf_mixed TOP_SEED=<seed>`` (the test alone, so its
-payloads differ from those of the group run) the sub-bank RTL is faster in
-22 seeds and slower in 2 (by 52 and 5 cycles). The last record comes at
-7,390 cycles on average against 7,458, and at 7,517 at most against 7,614.
-The mean record time is earlier in every seed, by 18 to 63 cycles. We
-therefore changed no RTL for this figure.
+With ``+PERF_TRACE`` in ``TOP_RUN_FLAGS`` the test prints the candidate
+events, the compiles and the dispatch, load, first instruction, result and
+record of every hypothesis.
 
 Synthesis
 ~~~~~~~~~
@@ -1373,7 +1345,7 @@ We kept the macro count low for placement. The choice is a parameter
 fth_csr
 -------
 
-fth_csr holds the register map of ``interface.rst``, the ring indices that
+fth_csr holds the register map of the interface specification, the ring indices that
 the block advances, the batch sequence counter, the interrupt, and the error
 counters and log. It has two modules.
 
@@ -1391,10 +1363,9 @@ A read is decoded in its setup phase. APB holds PADDR and PWRITE from the
 setup phase to the end of the access, so the read word and the error
 response are selected there and loaded into flops at the setup edge. PRDATA
 and PSLVERR come straight from these flops in the access phase, and no input
-port reaches them through logic. A read path from PADDR to PRDATA would get
-half the period once both port delays are taken, and it was the worst
-non-engine path of fth_top before placement (see Synthesis). PREADY is the
-reset input, so every access still completes in its first access phase from
+port reaches them through logic. A path from PADDR to PRDATA would cross the
+unit from port to port and get only half the period once both port delays
+are taken. PREADY is the reset input, so every access still completes in its first access phase from
 the first cycle after reset. That path has no logic, and the pre-placement
 timing leaves out the reset input.
 
@@ -1423,14 +1394,14 @@ complete, so an access phase held by reset is loaded again with the same
 address.
 
 Byte strobes are merged into the current value of an RW register. W1C bits,
-CMD and ERRLOG_POP act on PWDATA whatever the strobes, because
-``interface.rst`` applies strobes to RW fields only.
+CMD and ERRLOG_POP act on PWDATA whatever the strobes, because the interface
+specification applies strobes to RW fields only.
 
 Ports
 ~~~~~
 
-The APB ports are those of ``interface.rst``. Unit ports use the types of
-``fth_if_pkg``.
+The APB ports are those of the interface specification. Unit ports use the
+types of ``fth_if_pkg``.
 
 ===============================  =====  ======================================
 port                             dir    meaning
@@ -1453,7 +1424,7 @@ o_srch_seq                       out    SRCH_SEQ, the number that the next
                                         consumed search descriptor takes
 i_sdr_cons_inc, i_edr_cons_inc   in     a descriptor was consumed
 i_ssr_prod_inc, i_esr_prod_inc   in     a status was posted
-i_cnt_inc[8]                     in     events per cycle (0 to 15) for each
+i_cnt_inc[16]                    in     events per cycle (0 to 31) for each
                                         counter, indexed by ``fth_cnt_e``
 i_log_valid[P], o_log_ready[P],  both   error ports, ``fth_log_word_t`` laid
 i_log_word[P]                           out as ERRLOG_DATA0 (P = LOG_PORTS,
@@ -1494,12 +1465,10 @@ cycle. o_irq follows IRQ_STATUS and IRQ_ENABLE one cycle later.
 Counters
 ~~~~~~~~
 
-
 There are 16 counters at 0x100 to 0x13C, indexed by ``fth_cnt_e``. The
-increment of one counter is now 5 bits wide (``CNT_INC_W``) to hold the
-largest sum of fth_top_cnt. Every counter saturates at ``2^32 - 1`` and
-clears on reset only.
-fth_csr adds its own events to the inputs:
+increment of one counter is 5 bits wide (``CNT_INC_W``) to hold the largest
+sum of fth_top_cnt. Every counter saturates at ``2^32 - 1`` and clears on
+reset only. fth_csr adds its own events to the inputs:
 
 - a corrected read of the log RAM goes to CNT_ECC_CORR;
 - an uncorrectable read of the log RAM goes to CNT_ECC_UNCORR and
@@ -1510,16 +1479,7 @@ ENGINE_STATE bits 11:8 show ``i_engine_quar``, which fth_top drives from
 ``o_engine_quar`` of fth_ras. This input is the quarantine alone, while
 fth_srch gets the hold, which also covers a restart.
 
-The ``i_cnt_inc`` row of the port table becomes:
-
-===============================  =====  ======================================
-port                             dir    meaning
-===============================  =====  ======================================
-i_cnt_inc[16]                    in     events per cycle (0 to 31) for each
-                                        counter, indexed by ``fth_cnt_e``
-===============================  =====  ======================================
-
-``make test-csr`` adds these checks: reset value and read-only access of
+``make test-csr`` checks the counters as follows: reset value and read-only access of
 every counter, sums over 300 cycles with every increment at its largest
 value every 50 cycles, saturation of every counter, and a log RAM entry with
 a double flip and one with a single flip read by pops (CNT_UNC_LOG and
@@ -1729,7 +1689,7 @@ Unit tests
 ``make test-csr`` and ``make test-dma`` run ``dv/tb/csr/tb_csr.sv`` and
 ``dv/tb/dma/tb_dma.sv`` with Verilator, seed 1, random initial state and
 assertions on. Expected values are computed in the testbenches from the
-register table and memory formats of ``interface.rst``.
+register table and memory formats of the interface specification.
 
 =========  ===================================================================
 test       checks
@@ -1761,7 +1721,7 @@ payload beat, result data in memory, status entries in memory with their
 phase, failed statuses in the log, the error log entries and the AXI error
 count.
 
-Neither unit has been synthesized or timed. Both pass ``syn/elab.tcl``.
+Both units are synthesized with the others (see "Synthesis").
 
 Engine microarchitecture
 ------------------------
