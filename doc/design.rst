@@ -1751,6 +1751,10 @@ fth_pe_psum_stage  left sums, pointers and right sums of one stage
 fth_pe_leaf        leaf sums and least-reliable positions
 fth_pe_decide      survivor decisions and information bits of a leaf
 fth_pe_bits        bit memory and traceback
+fth_pe_fifo        flop queue with reset entries (program words, rate-0
+                   penalties)
+fth_pe_restart     datapath reset, scrub wait, owed handshakes and restart
+                   results
 =================  ============================================================
 
 Beats
@@ -1783,11 +1787,11 @@ Older frame first
 The younger frame must not cost the older one a cycle, so that a decode
 dispatched to an idle engine keeps its idle-engine latency. The two issue
 rules above do not ensure this on their own. A macro beat of the younger
-frame in a cycle the older frame leaves idle holds the older frame's flop
-beat in the next cycle, and the younger frame's next macro beat then takes
-that cycle, and so on to the end of its macro run. An op that the younger
-frame has opened on the macros also holds every macro beat of the older
-frame until the op ends. We therefore add these rules:
+frame in a cycle the older frame leaves idle would hold the older frame's
+flop beat in the next cycle, and the younger frame's next macro beat would
+then take that cycle, and so on to the end of its macro run. An op that the
+younger frame has opened on the macros would also hold every macro beat of
+the older frame until the op ends. Three more rules therefore apply:
 
 - A younger beat that reads or writes the macros issues only while the older
   frame is parked, which means it cannot ask for a beat in the next cycle
@@ -1803,49 +1807,34 @@ frame until the op ends. We therefore add these rules:
   first when both frames are ready. A frame never issues two split steps in
   a row, so each still keeps its two-cycle loop.
 
-The ``older_latency`` test of ``make test-engine`` dispatches A = 140 at AL 8
-to an idle engine and a second decode 2 to 402 cycles later (A = 140 at AL 8
-or AL 16, or A = 100 at AL 4), 78 pairs in all, with the program port
-alternating between the frames as fth_frz does. Before these rules the older
-frame took 921 to 1,034 cycles and the younger one 885 to 1,235. The older
-frame now takes 872 to 879 cycles (873.9 on average), and the younger one
-897 to 1,262 (1,111.7 on average, 1,065.8 before), so the younger frame pays
-for what the older one gains. Probes in the testbench charge the
-remaining waits to the macro takeover (136 cycles over the 78 pairs) and to
-fth_crc (16 cycles).
-
-The younger frames also pay at the top level. With seed 1 ``make
-test-top_perf`` gives 876 cycles in perf_latency (unchanged), 9,568 cycles
-in perf_engine_bound (9,220 before), 7,294 in perf_mixed (7,476 before) and
-7.8 % instruction-supply stalls in perf_supply (3.5 % before). The
-throughput test of ``make test-top_main`` takes 4,811 cycles (4,510 before).
-In perf_load_contention the streaming variant with the program already
-compiled now gives 878 and 879 cycles. Together with the result registers
-of fth_srch_rec (see "Records"), the whole case passes in the coverage build
-of ``make test-top_load``: 876 cycles landed and 880 to 882 while the bank
-fills. There, with seed 1, perf_engine_bound takes 9,513 cycles, throughput
-4,793 and perf_supply counts 7.9 % stall cycles. Two
-variants of the rules were tried and not kept:
-
-- Parking the older frame also while it holds fewer than two instructions
-  and no program word waits for it gave 9,581, 7,324 and 4,810 cycles.
-- Holding a younger macro beat only while an older beat waits, so that the
-  younger frame again takes single idle cycles of the older one, gave 889.6
-  cycles on average and 897 at most for the older frame in
-  ``older_latency`` and 1,092.8 on average for the younger one. It was not
-  run at the top level.
-
 The younger frame's beat grant depends on the older frame's parked flag
-(sequencer state and fth_path's done, about three levels from flops), on
-the older frame's head op (decoded from the head registers of the
-instruction queue, see group H of the failing paths) and on the older
-frame's beat valid (two levels), all ahead of the grant multiplexer. In
-fth_path the done pick gains one multiplexer level before its register.
-Engine runs 5 and 6 of ``make synth DESIGN=fth_pe`` were made after these
-rules (see "Failing paths") and show no path through them among the worst.
+(sequencer state and fth_path's done, about three levels from flops), on the
+older frame's head op (from the head registers of the instruction queue)
+and on its beat valid (two levels), all ahead of the grant multiplexer. In
+fth_path the done pick has one more multiplexer level before its register.
+No path through them is among the worst of the engine synthesis.
 
-PE groups are not regrouped over fewer live paths. The cycle model shows the
-target met without it (see the latency budget), and stage 7 and 8 banks would
+The ``older_latency`` test of ``make test-engine`` dispatches A = 140 at
+AL 8 to an idle engine and a second decode 2 to 402 cycles later (A = 140 at
+AL 8 or AL 16, or A = 100 at AL 4), 78 pairs in all, with the program port
+alternating between the frames as fth_frz does. The older frame takes 872
+to 879 cycles (873.9 on average) and the younger one 897 to 1,262 (1,111.7
+on average). Probes in the testbench charge the older frame's remaining
+waits to the macro takeover (136 cycles over the 78 pairs) and to fth_crc
+(16 cycles).
+
+The younger frame pays for what the older one gains, and this cost has not
+been won back. It adds about 300 cycles to each engine-bound test at the
+top level, where the coverage build of ``make ci`` (seed 1) gives 9,513
+cycles in ``perf_engine_bound``, 4,791 in ``throughput`` and 7.9 % of frame
+cycles as instruction-supply stalls. Four idle engines loading four
+candidates of one bank (``perf_load_contention``, ``make test-top_load``)
+take 876 cycles from dispatch to result when every LLR has landed, 880 to
+882 while the bank fills and 878 to 879 with the program compiled
+beforehand.
+
+PE groups are not regrouped over fewer live paths. The cycle model meets the
+target without it (see "Latency budget"), and the stage 7 and 8 banks would
 need a second bank dimension to feed eight chunks of one slot per cycle.
 
 LLR memories
@@ -2042,15 +2031,6 @@ a valid result must not change until it is taken. The mark is cleared when
 the result is taken or the frame starts again. It adds a multiplexer to the
 result path and no register, so it costs no cycle of latency.
 
-Without the mark, a finished result that waited behind the other frame's
-kept its decoded outcome through the flush. This broke the rule that every
-frame of a flushed slot gives one ``HYP_ABORTED`` result unless its result
-reached the search unit first. The sequencer's flush handling is unchanged
-since before the restart unit was added, so the fault is older than that
-unit. Its 32-cycle scrub wait after reset shifted the engine test's random
-stimulus, and with seed 2 a "result waiting, both frames" round then
-finished both frames within a few cycles of each other.
-
 The ``flush`` test of ``make test-engine`` flushes a slot at each point of a
 frame, once with one frame busy, once with the other slot's frame running
 and once with both frames in the flushed slot, twice over. Its last point,
@@ -2063,18 +2043,13 @@ belongs to the flushed slot and must match the model when it belongs to the
 other slot. The point needs two frames, so it runs with the last two shapes
 only, and each run makes 46 flushes.
 
-With seeds 1 to 6 every check of ``make test-engine`` passes. To show that
-the new point sees the fault, we ran the same testbench on a copy of the
-engine without the mark. With each of seeds 1 to 6 the point failed in 2 to
-4 of its 4 rounds, always with a waiting result of the flushed slot
-reported as decoded.
+With seeds 1 to 6 every check of ``make test-engine`` passes.
 
 Restart
 ~~~~~~~
 
-A restart is handled by ``fth_pe_restart`` (a new row of the engine's file
-table: datapath reset, scrub wait, owed handshakes and restart results), which
-sits between the engine ports and the rest of the engine. Everything else runs on a local reset
+A restart is handled by ``fth_pe_restart``, which sits between the engine
+ports and the rest of the engine. Everything else runs on a local reset
 ``dp_rst_n``, which is low in the cycle after the pulse. The stage 7 and 8
 banks and the bit memory banks take the same reset, so they scrub in the 32
 cycles after it, and the engine does not take a dispatch until that scrub has
@@ -2122,13 +2097,12 @@ A flush in a restart's pulse cycle is overtaken by the restart, and flushes
 during ``o_restart_busy`` are ignored, since the frames then hold restart
 results only.
 
-The ``restart`` test of ``make test-engine``:
-plays the watchdog. At each point of a
-frame (before its load request is granted, during its load, before its program
-request is granted, before its first program word, during its program stream,
-mid-decode, with its result held on the port, and stuck at a split), once with
-one frame busy and once with both, twice over, it pulses a restart naming the
-target frame. It checks the HYP_ENGINE_ERROR and requeue results, the program
+The ``restart`` test of ``make test-engine`` plays the watchdog. At each
+point of a frame (before its load request is granted, during its load,
+before its program request is granted, before its first program word, during
+its program stream, mid-decode, with its result held on the port, and stuck
+at a split), once with one frame busy and once with both, twice over, it
+pulses a restart naming the target frame. It checks the HYP_ENGINE_ERROR and requeue results, the program
 use of every dispatch (one request, one OP_END read or cancel), no dispatch
 while ``o_restart_busy`` is high, the decode of every requeued hypothesis
 against the model when it is dispatched again, and a clean decode after the
@@ -2143,17 +2117,17 @@ decode latency.
 Latency budget
 --------------
 
-``dv/scripts/cycle_model.py`` builds the instruction list of a code by the
-walk above and counts the cycles of one frame on an idle engine from the
-engine's cost per instruction. It takes the reliability sequence from py3gpp
-and the code size, puncturing and shortening rules (including the pre-frozen
-range of puncturing) from TS 38.212 sections 5.3.1 and 5.4.1.1, as fth_frz
-applies them. ``--check-sionna`` compares every frozen set with
-``Polar5GEncoder`` of sionna-no-rt 2.2.0 for E up to 576 (the encoder refuses
-larger downlink E, where nothing is pre-frozen), and every legal DCI code
-agrees. The worst legal codes are A = 140 at AL 8 and 16: 50 leaves, 34 of
-them with splits, 49 internal nodes and 112 split steps when SPC nodes take
-``min(L, M) - 1`` splits.
+``dv/scripts/cycle_model.py`` (``make cycles``) builds the instruction list
+of a code by the walk above and counts the cycles of one frame on an idle
+engine from the engine's cost per instruction. It takes the reliability
+sequence from py3gpp and the code size, puncturing and shortening rules
+(including the pre-frozen range of puncturing) from TS 38.212 sections 5.3.1
+and 5.4.1.1, as fth_frz applies them. ``--check-sionna`` compares every
+frozen set with ``Polar5GEncoder`` of sionna-no-rt 2.2.0 for E up to 576
+(the encoder refuses larger downlink E, where nothing is pre-frozen), and
+every legal DCI code agrees. The worst legal codes are A = 140 at AL 8 and
+16: 50 leaves, 34 of them with splits, 49 internal nodes and 112 split
+steps.
 
 ===============================================  ======
 phase (A = 140, AL 8)                            cycles
@@ -2170,47 +2144,33 @@ total (target 900)                               872
 ===============================================  ======
 
 The model gives 872 cycles at AL 16, 838 for A = 140 at AL 4 and 733 for
-A = 100 at AL 4. The engine testbench measures the same four figures from
-dispatch to result on an idle engine without stalls (``make test-engine``,
-``latency``), so the model and the engine agree to the cycle on these codes.
+A = 100 at AL 4. The ``latency`` test of ``make test-engine`` measures the
+same four figures from dispatch to result on an idle engine without stalls,
+so the model and the engine agree to the cycle on these codes.
 
-We checked the phases against a trace of the frame sequencer in that test,
-made with a bind module outside the project. On all four codes every leaf
-with splits waits exactly four cycles from the last beat of its F or G to the
-fth_path grant, because the leaf statistics become valid only then. The
-instruction after a leaf issues in the cycle after the leaf end, and 34
-cycles pass between the dispatch and the first root F beat. Each phase of the
-trace equals the model's phase above. The model used to charge one more
-cycle after every leaf end and four more at the start, 38 cycles too many on
-the worst code.
+The budget rests on these features of the engine:
 
-The model charges no wait for the previous leaf's CRC update, for rate-0
-penalties or for the instruction supply. None of these delayed a grant or
-an issue on the four traced codes. Other codes were not traced.
-
-The plan's table summed to 918 cycles. These changes bring the engine under
-the target:
-
-- SPC nodes take ``min(L, M) - 1`` splits, which gives 112 split steps
-  instead of 136.
-- The bit memory is split into even and odd leaves and the traceback follows
-  two leaves per cycle. One leaf per cycle would add 17 cycles.
+- SPC nodes take ``min(L, M) - 1`` splits.
+- The bit memory is split into even and odd leaves, and the traceback
+  follows two leaves per cycle. One leaf per cycle would add 17 cycles.
 - The op after a rate-0 leaf issues without waiting for it, and the rate-0
   penalty reaches fth_path later through its queue.
-- Leaf statistics are sorted in the cycle after the PE output and merged in
-  the next, and the path request leaves from the merge register.
+- Every leaf with splits waits four cycles from the last beat of its F or G
+  to the fth_path grant, because the leaf statistics are sorted in the cycle
+  after the PE output, merged in the next, and the path request leaves from
+  the merge register (see "Engine timing registers").
+- The instruction after a leaf issues in the cycle after the leaf end.
 
-The head registers and the allocation of every stage (group H of the
-failing paths) cost no cycle. ``make test-engine`` with seed 1 gives the
-same figures before and after them: 872 cycles for A = 140 at AL 8 and 16
-(N = 512, K = 164), 838 for A = 140 at AL 4 and 733 for A = 100 at AL 4 in
-``latency``, and in ``older_latency`` 872 to 879 cycles for the older frame
-(873.9 on average) and 897 to 1,262 for the younger one (1,111.7 on
-average), equal pair by pair.
+A trace of the frame sequencer in the ``latency`` test, made with a bind
+module outside the project, matches every phase of the model on the four
+codes above. The model charges no wait for the previous leaf's CRC update,
+for rate-0 penalties or for the instruction supply. None of these delays a
+grant or an issue on the four traced codes, and other codes have not been
+traced.
 
-Regrouping the PEs while fewer than eight paths live would give 784 cycles on
-every stage and 858 on the flop stages alone in the model (``--regroup``). It
-is not built.
+Regrouping the PEs while fewer than eight paths live would give 784 cycles
+on every stage and 858 on the flop stages alone in the model
+(``--regroup``). It is not built.
 
 fth_srch
 --------
@@ -2374,42 +2334,22 @@ held_valid_r[e]  the result of engine ``e`` is taken and not yet picked
 held_r[e]        that result, ``fth_result_t``
 ===============  ===========================================================
 
-``o_res_ready[e]`` is ``~held_valid_r[e]`` gated by reset, so it no longer
-depends on the record state. A held result is cleared when the sequence
+``o_res_ready[e]`` is ``~held_valid_r[e]`` gated by reset, so it does not
+depend on the record state. A held result is cleared when the sequence
 picks it, and requeue results pass through the same registers. Because each
 engine holds at most one result and the pick is round robin, a held result
 is picked before four results of other engines. Assertions state these rules
 (``a_held_ready``, ``a_held_kept``, ``a_held_wait``), and ``a_result_slot``
-now checks the code of the picked source.
+checks the code of the picked source.
 
-The skip of a detection is still made when the sequence looks the detection
+The skip of a detection is made when the sequence looks the detection
 up, one cycle after the pick, so siblings can be dispatched while the
 detection waits in its register. At most four other records are requested
 between the cycle a result is taken and its own record request, the one
 being written at the time included. At the 28 cycles that a record with a
-payload took at the top level, that puts the look-up at most about 113
+payload takes at the top level, that puts the look-up at most about 113
 cycles after the take. This figure is worked out from the record time and
-was not measured.
-
-Before the registers, a result was taken only while the sequence was idle.
-Four engines that finished together in ``perf_load_contention`` were then
-answered 876, 904, 933 and 961 cycles after dispatch, and their frames stayed
-busy in the meantime. With the registers, perf_load_contention gives 876
-cycles for each of the four when every LLR has landed. While the bank was
-still being filled the test still failed, until the older frame of an
-engine was given the macros first (see "Older frame first"). With the program compiled during
-the batch the four take 1,034, 955, 932 and 960 cycles, and with it compiled
-beforehand 958, 959, 958 and 959 cycles. In the second case every hypothesis
-is dispatched 9 cycles after its TLAST and takes its first instruction 70 to
-71 cycles after dispatch, and the four end within one cycle of each other,
-so the excess there comes before the result port and is not explained by
-the records.
-
-The other performance tests pass with the registers (``make test-top_perf``,
-seed 1, plain build). perf_engine_bound takes 9,280 cycles from the last LLR
-to the last record, with a loaded dispatch to result of up to 1,267 cycles,
-perf_mixed 7,471 cycles, perf_latency 876 cycles at AL 8 and at AL 16, and
-perf_supply counts 2,540 stall cycles in 62,136 frame cycles (4.09 %).
+has not been measured.
 
 The deinterleaver uses the fact that the pattern for K is the K = 164
 pattern with the entries below ``164 - K`` dropped. It scans DCI_ILV_MAX
@@ -2490,7 +2430,7 @@ behind a first compile of another program, which may take up to its miss
 time. The dispatch order rule of the unit test therefore leaves requeued
 hypotheses out.
 
-``i_engine_quar`` now carries ``o_engine_hold`` of fth_ras (quarantined or
+``i_engine_quar`` carries ``o_engine_hold`` of fth_ras (quarantined or
 restarting). A held engine gets no dispatch and its free frames do not count
 toward the capacity that lets a pick move to the dispatch register.
 
@@ -2499,27 +2439,15 @@ Compile pick timing
 
 The compile pick of fth_srch_prog chooses among the programs that wait for a
 first compile or for the uses of requeued hypotheses. The program whose first
-hypothesis comes earliest wins, and the lower program index wins a tie. The
-pick used to be a running minimum over the 16 programs, which put 16
-compare-and-select steps in series between the program counts and
-``want_prog_r``. At the slow corner that path was 61 cells deep and missed
-the 2.604 ns period by 0.222 ns in both slots.
+hypothesis comes earliest wins, and the lower program index wins a tie.
 
-We now compare every pair of first hypotheses at once (``ahead``, 120 6-bit
+Every pair of first hypotheses is compared at once (``ahead``, 120 6-bit
 comparisons per slot). A program is picked when it waits and no other waiting
 program is ahead of it. Exactly one program passes that test, so its index is
-formed by an OR of the passing terms. The choice is the same as before in
-every case, ties included.
-
-Nothing new is registered. The pick still lands in ``want_prog_r`` one cycle
-after the counts it reads, so the compile request, the requeue outputs and
-every other latency of the unit keep their cycle counts. Seed 1 of
-``make test-srch`` gives the same dispatch, requeue and compile counts as
-before the change.
-
-With this pick ``make synth DESIGN=fth_srch`` gives +0.749 ns of setup slack
-at WC before placement, where the running minimum gave -0.222 ns on eight
-endpoints.
+formed by an OR of the passing terms. A running minimum over the 16 programs
+would give the same choice, but its 16 compare-and-select steps in series
+between the program counts and ``want_prog_r`` do not meet the period at WC.
+The pick lands in ``want_prog_r`` one cycle after the counts it reads.
 
 Flush and dispatch in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2530,15 +2458,9 @@ result after the abort. fth_srch cannot produce that cycle. A slot raises
 ``abort_r`` and ``flush_r`` on the same edge, and ``abort_r`` stops the slot,
 which withdraws its dispatch in every cycle in which its flush is offered. A
 dispatch taken in the abort cycle itself becomes busy one cycle before the
-flush reaches the engine. An assertion (``a_no_dispatch_at_flush``) now states
-the rule, and the testbench engines follow fth_pe in ignoring a flush for a
-frame taken in the same cycle.
-
-We checked this with the ``flush_disp`` test below on the unchanged RTL,
-where it passes. To show that the test sees the hazard, we ran it on a copy
-whose slot sends its flush in the abort cycle itself. Every one of the 12
-frames taken in that cycle then ran to a normal outcome (HYP_EARLY_STOP,
-HYP_THRESHOLD) up to 824 cycles after the abort, and the test failed.
+flush reaches the engine. An assertion (``a_no_dispatch_at_flush``) states
+the rule, the testbench engines follow fth_pe in ignoring a flush for a
+frame taken in the same cycle, and the ``flush_disp`` test below checks it.
 
 Unit test
 ~~~~~~~~~
@@ -2550,8 +2472,8 @@ status sink), fth_llr (outcomes, candidate events, end events, closes and
 releases, loads), fth_frz (a 16-slot key and use model with hits, misses,
 refusals and compile errors) and four two-frame engines that answer each
 dispatch from a table of results. Expected records, summaries, statuses
-and log entries come from the rules of ``interface.rst`` worked out in the
-testbench, with its own forward DCI interleaver.
+and log entries come from the rules of the interface specification worked
+out in the testbench, with its own forward DCI interleaver.
 
 =========  ===================================================================
 test       checks
@@ -2606,19 +2528,13 @@ requeue_stop  one engine with slow decodes, a host abort or deadline while
               requeued hypotheses wait, each of them HYP_ABORTED
 ============  ================================================================
 
-With the result registers, seed 1 gives 5,376 dispatches, 263 requeue
-results on 192 hypotheses, 27 of them with both frames of the engine
-requeued, and 10 requeued hypotheses resolved by a stop. In 3,221 records
-the result had waited behind other records, at most four of them. Seeds 1 to
-6 pass all 16 tests. Before the registers, seed 1 gave 5,091 dispatches, 204
-requeue results on 161 hypotheses, 21 with both frames requeued, 210 requeue
-compiles answered and 19 refused, and 13 requeued hypotheses resolved by a
-stop.
+Seed 1 gives 5,376 dispatches, 263 requeue results on 192 hypotheses, 27 of
+them with both frames of the engine requeued, and 10 requeued hypotheses
+resolved by a stop. In 3,221 records the result had waited behind other
+records, at most four of them. Seeds 1 to 6 pass all 16 tests.
 
-Before these tests were added, seed 1 gave 4,132 dispatches, 1,395 of them to
-a second frame, 11 flushes, 25 skipped hypotheses and every outcome and job
-code. The unit is synthesized with the other units (see "Synthesis").
-Yosys counts about 15,100 flop bits after ``proc`` and ``opt``.
+The unit is synthesized with the other units (see "Synthesis"). Yosys counts
+about 15,100 flop bits after ``proc`` and ``opt``.
 
 fth_enc
 -------
