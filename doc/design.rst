@@ -2596,7 +2596,7 @@ Intake
 
 A header is taken when the previous job's payload and CRC are written, the
 job table has a free entry and the next payload slot is free. Legality is
-decided in the accepting cycle from A and E alone, as ``standard.rst``
+decided in the accepting cycle from A and E alone, as Standard sources
 states it. A job with ``axi_err`` has no payload beats. Any other job has
 ``pay_beats`` beats. An illegal job's beats are taken and dropped.
 
@@ -2610,10 +2610,10 @@ bits are written one cycle after the last payload word, ``p_0`` in bit 0, as
 the word after the payload. Bit t of c then sits at position ``z + t`` of the
 slot.
 
-We keep the shift and the fold in separate cycles because together they failed
-setup at WC in the flat fth_top netlist (-0.275 ns on 11 endpoints, 55 cells
-from ``shift_r`` to ``crc11_state_r``). Each bit of the next CRC state is the
-parity of a fixed row of state and data bits. The rows are computed at
+The shift and the fold sit in separate cycles, because together they form a
+path of about 55 cells from ``shift_r`` to ``crc11_state_r`` that does not
+meet the period at WC. Each bit of the next CRC state is the parity of a
+fixed row of state and data bits. The rows are computed at
 elaboration from the bit-serial CRC step on single-bit inputs, which is valid
 because the CRC is linear. Mapped as written, the serial step became a chain
 of about 40 cells, while the parity trees are 11 cells deep.
@@ -2766,15 +2766,6 @@ header to last beat, N = 1,024                 50 cycles
 
 The bank check has no test of its own, because the testbench has no
 backdoor into the row banks.
-
-Synthesis
-~~~~~~~~~
-
-``make synth DESIGN=fth_enc`` gives 58,306 cells (7,640 um2) and a worst
-setup slack of +1.072 ns at the slow corner before placement, from
-``i_ejob`` to ``slot_next_r`` (21 cells). The fold from ``aligned_r`` to
-``crc11_state_r`` has +2.004 ns and the shift from ``shift_r`` to
-``aligned_r`` +1.799 ns (18 cells). It has not been placed.
 
 fth_rm
 ------
@@ -3005,8 +2996,8 @@ wrapper, the program store, so the first access that
 fth_top lets through comes after every scrub has ended. A wrapper deeper than
 2,048 words needs a larger SCRUB_CYCLES.
 
-We checked every ``fth_flop_par`` instance for a read of a word that was
-never written, which would give a false parity error after reset:
+``fth_flop_par`` does not reset its data, because no instance reads a word
+that was never written, which would give a false parity error after reset:
 
 - The channel LLR chunks of ``fth_pe_llr_mem`` are read only in S_RUN, after
   the load has written every chunk of the frame's N.
@@ -3017,9 +3008,8 @@ never written, which would give a false parity error after reset:
   ``o_ready``, for words below ``A / 4`` and ``K / 4`` rounded up, which the
   compile has written.
 
-None of them needed the reset to zero, so ``fth_flop_par`` is unchanged. The
-engine tests run with random flop contents at start and would show a false
-parity error as HYP_MEM_ERROR.
+The engine tests run with random flop contents at start and would show a
+false parity error as HYP_MEM_ERROR.
 
 Watchdog
 ~~~~~~~~
@@ -3135,7 +3125,7 @@ fth_top
 -------
 
 fth_top holds one instance of each unit and four engines, and connects
-them by name. Its ports are exactly those of ``interface.rst``. Apart from
+them by name. Its ports are exactly those of the interface specification. Apart from
 the wiring it has a free-running cycle counter for the encode statuses, an
 edge detector on SRCH_EN and a registered sum of the error counter
 increments.
@@ -3228,16 +3218,17 @@ READY.
 Top-level results
 ~~~~~~~~~~~~~~~~~
 
-The search tests below are those of ``make test-top_main`` and
-``make test-top_reset``, run on one build of ``rtl/fth_top.f`` with seed 1.
-Every one passes. The encoder, recovery, throughput and latency groups
-(``make test-top_enc``, ``test-top_ras`` and ``test-top_perf``) pass on the
-same build, and their figures are in ``verification.rst`` and below.
+The search tests below are those of ``make test-top_main`` and ``make
+test-top_reset`` on the build of ``rtl/fth_top.f``, and every one passes with
+seed 1. The encoder and recovery groups (``make test-top_enc`` and ``make
+test-top_ras``) pass on the same build, and their figures are given in
+Fathom-SCL verification. The cycle figures are those of the coverage build of
+``make ci``.
 
 ==============  ==============================================================
 test            result with seed 1
 ==============  ==============================================================
-al_levels       10 records and 5 detections equal to the model, 2,944 cycles
+al_levels       10 records and 5 detections equal to the model
 dci_sizes       33 batches, 257 records, 129 detections
 random          8 batches, 197 records
 overlap         the deadline batch ends with JOB_DEADLINE, 17 hypotheses
@@ -3246,14 +3237,16 @@ illegal         12 illegal batches, 465 beats dropped
 decerr          2 batches with JOB_AXI_ERROR, the good batches after them
 late_llrs       stale beats of 4 failed batches dropped
 llr_errors      8 hypotheses with HYP_LLR_ERROR
-llr_first_beat  9 hypotheses with HYP_LLR_ERROR after malformed first beats,
-                the good candidates between them detected
+llr_first_beat  malformed first beats give HYP_LLR_ERROR (10 in the first
+                batch, 3 in the next two), the good candidates between them
+                are detected
 abort           JOB_ABORTED with 60 of 64 hypotheses aborted
-ingest_rate     99 % or 100 % of cycles with a beat taken in both batches
-                at every level, AL 1 to 16
-throughput      64 hypotheses finish 4,701 cycles after the last LLR, and
-                one hypothesis of A = 140 at AL 8 or AL 16 alone takes 947
-                cycles from the last LLR to the record write
+ingest_rate     100 % of cycles with a beat taken in both batches at every
+                level, AL 1 to 16
+ingest_levels   1.000 beats a cycle in all 8 batches of falling and rising
+                levels
+throughput      64 hypotheses finish 4,791 cycles after the last LLR (limit
+                16,000)
 reset           SCRUB_BUSY for 2,048 cycles, a doorbell during the scrub
                 acted on after it, then a correct batch
 ==============  ==============================================================
@@ -3265,42 +3258,36 @@ work left after the last LLR.
 Throughput and latency
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make test-top_perf`` runs four tests on the build of ``rtl/fth_top.f``. The
-testbench measures them from the port handshakes, from the last LLR beat
-taken and from the last record write, and reads the dispatch and result
-handshakes of the engines and the program queues of their frames through
-hierarchical probes that never drive. Each batch is the first after a reset,
-with the LLR stream never stalled.
+``make test-top_perf`` runs four tests on the build of ``rtl/fth_top.f``, and
+``make test-top_load`` runs ``perf_load_contention`` (see "Older frame
+first"). The testbench measures them from the port handshakes, from the last
+LLR beat taken and from the last record write, and reads the dispatch and
+result handshakes of the engines and the program queues of their frames
+through hierarchical probes that never drive. Each batch is the first after a
+reset, with the LLR stream never stalled.
 
 =================  ===========================================================
-test               result with seed 1
+test               result with seed 1, coverage build of ``make ci``
 =================  ===========================================================
 perf_engine_bound  64 hypotheses of A = 140 (AL 8 and AL 16), all LLRs landed
                    with ENGINE_EN at 0, then every engine enabled. The last
-                   record is written 9,220 cycles after the last LLR (limit
-                   16,000). A hypothesis on the second frame of a busy engine
-                   takes up to 1,326 cycles from dispatch to result.
+                   record is written 9,513 cycles after the last LLR (limit
+                   16,000).
 perf_mixed         64 hypotheses of A = 81 to 84 on 16 candidates of AL 1 to
                    16, 16 programs compiled from a cold store, noiseless. The
-                   last record is written 7,476 cycles after the last LLR
+                   last record is written 7,294 cycles after the last LLR
                    (limit 16,000).
 perf_latency       A = 140 at AL 8 and at AL 16 on an idle engine, 876 cycles
                    from dispatch to result for each (limit 900)
-perf_supply        in the perf_engine_bound run, 2,150 of 61,635 frame cycles
-                   (3.5 %) are instruction-supply stalls, and the queue is
-                   empty in 4,053 (6.6 %). A frame waits 78 cycles on average
-                   and 142 at most from its program request to its first
-                   instruction.
+perf_supply        in the perf_engine_bound run, 7.9 % of frame cycles are
+                   instruction-supply stalls
 =================  ===========================================================
 
 A frame is counted in perf_supply from its first instruction until the last
 word of its program has arrived. A run of cycles with an empty queue counts
 as a stall when it ends with the frame taking the instruction in the cycle it
 arrives. Other empty cycles fall while the frame waits on something else,
-such as its split loop, so the empty-queue count is an upper bound. The wait
-before the first instruction includes the channel LLR load and, on a busy
-engine, the older frame's turn.
-
+such as its split loop, so the empty-queue count is an upper bound.
 
 Proof size
 ----------
