@@ -3397,9 +3397,9 @@ hierarchy by ``DESIGN``, and every unit shares ``syn/constraint.sdc``.
 ``make synth`` runs every unit. After synthesis the flow's openroad times the
 netlist at the slow corner (WC), and the target prints the cell count, the
 area, the macro count, the worst setup slack, the failing endpoints, the
-endpoints with less than 0.3 ns of slack, the worst path and the run time. A flow error, a missing figure or an unparsed report
-line fails the target, and a unit is stopped after 150 minutes of synthesis.
-The limit was 60 minutes until engine runs on a loaded machine needed 72.
+endpoints with less than 0.3 ns of slack, the worst path and the run time. A
+flow error, a missing figure or an unparsed report line fails the target, and
+a unit is stopped after 150 minutes of synthesis.
 
 ============  ==============================================================
 constraint    value
@@ -3419,9 +3419,9 @@ Hierarchy
 ~~~~~~~~~
 
 Every unit but fth_pe and fth_top is flattened before mapping. Flat mapping
-of fth_pe ran past 40 minutes in ABC, after more than ten minutes in Yosys's
-resource sharing pass. fth_pe therefore keeps its submodules
-(``fth_pe_HIERARCHICAL``), and ABC maps one module at a time. The slang front
+of fth_pe runs past 40 minutes in ABC, after more than ten minutes in
+Yosys's resource sharing pass, so fth_pe keeps its submodules
+(``fth_pe_HIERARCHICAL``) and ABC maps one module at a time. The slang front
 end elaborates every instance on its own, so the modules of the two frames
 are mapped twice and share nothing.
 
@@ -3431,19 +3431,20 @@ the netlist of an earlier ``fth_pe`` run in the same build folder, which the
 four engine instances share. The paths between units are timed through the
 engine's own gates. The target refuses an engine netlist that is missing or
 older than the engine sources, so fth_top is run together with the engine as
-``make synth DESIGN="fth_pe fth_top"``.
+``make synth DESIGN="fth_pe fth_top"``. fth_top loads only the WC Liberty
+files (``fth_top_CORNERS``), because the report reads no other corner, and
+its timing step then peaks at about 12 GB.
 
 ``fth_top_e1`` is fth_top at ``NUM_ENGINES = 1`` (``fth_top_e1_PARAMS``,
 passed to slang by the flow's ``VERILOG_TOP_PARAMS``). Its netlist keeps the
 module name fth_top and joins the same fth_pe netlist, so it is run as
 ``make synth DESIGN="fth_pe fth_top_e1"`` or after an fth_pe run of the same
-sources. For the gate-level tests alone, ``SYNTH_TIMING=0`` skips the
-timing step (about 12 GB for fth_top) and prints no figures, and
-``SYNTH_PART_WAIT=<minutes>`` lets the fth_top_e1 run wait that long for the
-engine netlist of an fth_pe run started beside it, because the shell is
-synthesized without it. It is the netlist of the gate-level tests, because the Icarus
+sources. It is the netlist of the gate-level tests, because the Icarus
 compile of a four-engine netlist (3.3 million cells) would need about 30 GB
-by our estimate from smaller netlists.
+by our estimate from smaller netlists. For the gate-level tests alone,
+``SYNTH_TIMING=0`` skips the timing step and prints no figures, and
+``SYNTH_PART_WAIT=<minutes>`` lets the fth_top_e1 run wait that long for the
+engine netlist of an fth_pe run started beside it.
 
 Pre-placement figures
 ~~~~~~~~~~~~~~~~~~~~~
@@ -3455,136 +3456,117 @@ timing script sets paths from i_rst_n false, because the reset net is
 unbuffered until placement. The layout times them. Cells count every
 standard-cell instance, and the area is the LEF area of the standard cells
 and the macros. The reports of a unit are in
-``build/synth/<unit>/reports/asap7/<unit>/base``.
+``build/synth/<unit>/reports/asap7/<unit>/base``. The ten worst paths are in
+``pre_place_timing.rpt``, and every failing endpoint with its slack and the
+startpoint of its worst path is in ``pre_place_failing.txt`` next to it.
+``pre_place_margin.txt`` lists every endpoint with less than 0.3 ns of slack
+in the same form, worst first, because placement adds wire delay and buffers
+that such a path may not absorb.
 
-The ten worst paths of a unit are in ``pre_place_timing.rpt``, and every
-failing endpoint with its slack and the startpoint of its worst path is in
-``pre_place_failing.txt`` next to it. ``pre_place_margin.txt`` lists every
-endpoint with less than 0.3 ns of slack in the same form, worst first,
-because placement adds wire delay and buffers that such a path may not
-absorb.
+Every unit meets 384 MHz at WC before placement. The run times are those of
+a shared machine and are longer than a unit alone would take. That of
+fth_top leaves out the fth_pe run that it joins.
 
-Every row was measured on one snapshot of the RTL, by two runs of ``make
-synth`` side by side, each with three cores: ``make synth DESIGN="fth_pe
-fth_top"`` and one run of the other units in turn. The machine ran other
-jobs at the same time, so the run times are longer than a unit alone would
-take. The run time covers synthesis and timing, and that of fth_top leaves
-out the fth_pe run that it joins. After the snapshot the row select of
-``fth_ram_grid`` was written again for lint, with the same logic.
+==========  =========  ============  ======  ========  =======  ========  ==========  =========================================
+unit        cells      area (um2)    macros  WC slack  failing  ends      run time    make target
+                                                       ends     under
+                                                                0.3 ns
+==========  =========  ============  ======  ========  =======  ========  ==========  =========================================
+fth_frz     94,997     26,453        4       0.897 ns  0        not       7 min 36 s  ``make synth DESIGN=fth_frz``
+                       (12,905 in                               recorded
+                       cells)
+fth_llr     80,897     55,109        19      0.276 ns  0        43        not         ``make synth DESIGN=fth_llr``
+                       (10,115 in                                         recorded
+                       cells)
+fth_csr     25,131     3,463         0       0.878 ns  0        0         not         ``make synth DESIGN=fth_csr``
+                                                                          recorded
+fth_dma     40,685     5,679         0       0.742 ns  0        not       1 min 48 s  ``make synth DESIGN=fth_dma``
+                                                                recorded
+fth_srch    132,858    17,124        0       0.749 ns  0        not       15 min 9 s  ``make synth DESIGN=fth_srch``
+                                                                recorded
+fth_path    29,047     3,496         0       0.729 ns  0        not       1 min 6 s   ``make synth DESIGN=fth_path``
+                                                                recorded
+fth_crc     79,527     9,221         0       0.750 ns  0        not       4 min 22 s  ``make synth DESIGN=fth_crc``
+                                                                recorded
+fth_enc     58,191     7,634         0       1.086 ns  0        not       2 min 9 s   ``make synth DESIGN=fth_enc``
+                                                                recorded
+fth_rm      98,375     12,304        1       1.065 ns  0        not       2 min 52 s  ``make synth DESIGN=fth_rm``
+                       (10,748 in                               recorded
+                       cells)
+fth_ras     5,562      701           0       1.240 ns  0        not       22 s        ``make synth DESIGN=fth_ras``
+                                                                recorded
+fth_pe      742,474    127,011       24      0.414 ns  0        not       79 min 2 s  ``make synth DESIGN=fth_pe``
+                                                                recorded
+fth_top     3,303,231  596,705       115     0.109 ns  0        not       24 min      ``make synth DESIGN="fth_pe fth_top"``
+                       (404,507 in                              recorded
+                       cells)
+fth_top_e1  1,196,390  245,215       48      0.414 ns  0        0         about       ``make synth DESIGN=fth_top_e1
+                       (147,770 in                                        55 min      SYNTH_TIMING=0``, then its timing
+                       cells)                                                         step
+==========  =========  ============  ======  ========  =======  ========  ==========  =========================================
 
-The fth_llr row was measured again, alone, after its banks were split into
-eight sub-banks and its staging became one accumulator (``fth_llr``,
-Synthesis). fth_top has not been synthesized since, so its row still counts
-the 8 bank macros and 6 register files of the unit before both changes,
-where it now has 16 and 3.
+==========  ====================================================================
+unit        worst path (cells of logic)
+==========  ====================================================================
+fth_frz     ``i_prog_cancel_valid[0]`` to ``o_prog_data[100]`` (10)
+fth_llr     ``u_load.head_r`` to ``u_load.o_rd_addr`` (45)
+fth_csr     ``i_paddr[2]`` to ``o_log_ready[2]`` (9)
+fth_dma     ``i_esr[9]`` to ``o_sstat_ready`` (12)
+fth_srch    ``i_scand[12]`` to ``u_accept.hyp_count_r[8]`` (23)
+fth_path    ``i_node_frame`` to ``o_node_ready`` (12)
+fth_crc     ``i_node_frame`` to ``o_node_ready`` (13)
+fth_enc     ``i_ejob[80]`` to ``slot_busy_r[0]`` (20)
+fth_rm      ``i_now[5]`` to ``u_drain.o_estat[95]`` (19)
+fth_ras     ``i_wdog_scale[5]`` to ``limit_r[172]`` (17)
+fth_pe      ``u_core/o_pe_chunk[0]`` to a stage 3 LLR flop of frame 0 (47)
+fth_top     a stage 7 macro read of ``g_engine[0].u_pe`` to its
+            ``u_path/o_pm[108]`` (54)
+fth_top_e1  the engine's own, from the chunk select of fth_pe_core to an LLR
+            flop
+==========  ====================================================================
 
-The fth_pe and fth_top rows predate groups F and G of the failing paths
-below. fth_pe with F to H is run 6 of the engine runs there. fth_top with
-four engines has not been synthesized again, because its join and timing
-steps need 7 to 12 GB and could not run beside the layout runs on this
-machine.
+The rows were measured on these RTL versions:
 
-fth_top with one engine (``make synth DESIGN=fth_top_e1``, joined with the
-netlist of run 4) has 1,150,237 cells, 51 macros and 240,248 um2 (142,497
-in cells), and meets 384 MHz at WC before placement with 0.223 ns and no
-failing endpoint. Its worst path is the engine's own. Of its 320 endpoints
-under 0.3 ns, 319 are the engine group of run 4, and the other is the APB
-read path from ``i_paddr[4]`` to ``o_prdata[5]`` with 0.274 ns. The run took
-38 min 46 s, its shell synthesis side by side with the engine run.
+- fth_frz, fth_dma, fth_srch, fth_path, fth_crc, fth_enc, fth_rm and fth_ras
+  on one snapshot, by two runs of ``make synth`` side by side with three
+  cores each, one of them the fth_pe and fth_top run below. Since then
+  fth_frz_walk resets its stack depth, fth_dma resets WLAST, fth_srch_rec has
+  a result register per engine, fth_path gives the older frame its split
+  steps first, fth_enc_xform clears its row banks at reset, fth_rm resets
+  TLAST, and NUM_ENGINES has become a parameter of fth_top. fth_crc is
+  unchanged.
+- fth_llr on its eight sub-banks and single accumulator (see "fth_llr",
+  "Synthesis").
+- fth_csr with PRDATA and PSLVERR on flops. Its worst path is an
+  ERRLOG_POP write, which frees a log slot in the same cycle and so reaches
+  the grant of the error ports.
+- fth_pe on today's engine RTL, except that the partial sums were one module
+  and not split into stage modules, a change that a Yosys equivalence check
+  proves to change no register or output (Fathom-SCL verification,
+  "Equivalence of the partial-sum split").
+- fth_top on the snapshot of the first item, joined with the engine of that
+  snapshot. That engine has none of the timing registers F, G and H below,
+  and its fth_llr has the two-halves banks, so the row counts 8 bank macros
+  and 6 register files where fth_llr now has 16 and 3. Its timing step was
+  run again by hand on the same joined netlist (``make run`` of the flow
+  with the report script of ``syn/synth.sh``), in 3 minutes of the 24.
+- fth_top_e1 on the RTL with timing register H and the registered APB read,
+  before the entry reset of the engine's queues. The shell synthesis took
+  51 min 36 s beside the engine run, and the timing step, run on its own
+  with the target's script, about 3 minutes.
 
-A later run of both, on the RTL with WLAST and TLAST reset and before the
-LLR sub-banks, gave the engine 705,241 cells and 0.223 ns again, and
-fth_top_e1 1,151,845 cells and 0.163 ns, its worst path now the APB read
-from ``i_paddr[10]`` to ``o_prdata[2]``. We did not look into why that path
-lost 0.11 ns.
-
-PRDATA and PSLVERR of fth_csr were then moved onto flops (see APB under
-fth_csr). ``make synth DESIGN=fth_csr`` on the sources before and after that
-change alone gave these figures.
-
-==========  =======  ==========  =========  ===================================
-fth_csr     cells    area (um2)  WC slack   worst path (cells of logic)
-==========  =======  ==========  =========  ===================================
-before      25,193   3,431       0.478 ns   i_paddr[10] to o_prdata[1] (18)
-after       25,131   3,463       0.878 ns   i_paddr[2] to o_log_ready[2] (9)
-==========  =======  ==========  =========  ===================================
-
-The new worst path is an ERRLOG_POP write, which frees a log slot in the
-same cycle and so reaches the grant of the error ports. No endpoint of
-either run has less than 0.3 ns.
-
-The latest run of both, on the RTL with group H and the registered APB read
-(``make synth DESIGN=fth_pe``, run 6, and ``make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0`` with its timing step run on its own afterwards, the same
-script as the target's), gave fth_top_e1 1,196,390 cells, 48 macros and
-245,215 um2 (147,770 in cells). It meets 384 MHz at WC before placement
-with 0.414 ns and has no end under 0.3 ns. Its worst path is the engine's
-own, from the chunk select of fth_pe_core to an LLR flop. The shell
-synthesis took 51 min 36 s beside the engine run, and the timing step about
-3 minutes.
-
-========  =======  ============  ======  =========  ========  ===========
-unit      cells    area (um2)    macros  WC slack   failing   run time
-                                                    ends
-========  =======  ============  ======  =========  ========  ===========
-fth_frz   94,997   26,453        4       0.897 ns   0         7 min 36 s
-                   (12,905 in
-                   cells)
-fth_llr   80,897   55,109        19      0.276 ns   0         not
-                   (10,115 in                                       recorded
-                   cells)
-fth_csr   25,193   3,431         0       0.478 ns   0         55 s
-fth_dma   40,685   5,679         0       0.742 ns   0         1 min 48 s
-fth_srch  132,858  17,124        0       0.749 ns   0         15 min 9 s
-fth_path  29,047   3,496         0       0.729 ns   0         1 min 6 s
-fth_crc   79,527   9,221         0       0.750 ns   0         4 min 22 s
-fth_enc   58,191   7,634         0       1.086 ns   0         2 min 9 s
-fth_rm    98,375   12,304        1       1.065 ns   0         2 min 52 s
-                   (10,748 in
-                   cells)
-fth_ras   5,562    701           0       1.240 ns   0         22 s
-fth_pe    708,107  123,383       24      0.109 ns   0         41 min 48 s
-                   (86,036 in
-                   cells)
-fth_top   3,303,   596,705       115     0.109 ns   0         24 min
-          231      (404,507 in
-                   cells)
-========  =======  ============  ======  =========  ========  ===========
-
-========  ==================================================================
-unit      worst path (cells of logic)
-========  ==================================================================
-fth_frz   i_prog_cancel_valid[0] to o_prog_data[100] (10)
-fth_llr   u_load.head_r to u_load.o_rd_addr (45)
-fth_csr   i_paddr[10] to o_prdata[1] (18)
-fth_dma   i_esr[9] to o_sstat_ready (12)
-fth_srch  i_scand[12] to u_accept.hyp_count_r[8] (23)
-fth_path  i_node_frame to o_node_ready (12)
-fth_crc   i_node_frame to o_node_ready (13)
-fth_enc   i_ejob[80] to slot_busy_r[0] (20)
-fth_rm    i_now[5] to u_drain.o_estat[95] (19)
-fth_ras   i_wdog_scale[5] to limit_r[172] (17)
-fth_pe    a stage 7 macro read (u_core/u_wide bank 4, rd_out[123]) to
-          u_path/o_pm[108] (54)
-fth_top   stage 7 macro read of g_engine[0].u_pe to its u_path/o_pm[108] (54)
-========  ==================================================================
-
-The fth_top row counts the joined netlist, four engines included. Its flat
-synthesis and the join took 20 min 34 s. The timing step of that run was
-stopped by the kernel for lack of memory while a CI run shared the machine,
-so we ran the same step (``make run`` of the flow with the report script of
-``syn/synth.sh``) again by hand on the same joined netlist, in 3 minutes.
-fth_top loads only the WC Liberty files (``fth_top_CORNERS`` in
-``syn/config.mk``), because the report reads no other corner. Its timing run
-then peaks at about 12 GB. With both corners it was stopped twice, at 8 and 12.7 GB, on a shared
-machine that had no more memory.
+fth_top with four engines has not been synthesized on the current RTL. Its
+join and timing steps need 7 to 12 GB, and each of its three attempts was
+stopped to leave memory to layout runs and the gate-level tests, the last
+during its shell synthesis. We list it as a miss. fth_top_e1 stands for it.
 
 The flow lists only the worst path of each endpoint, so an engine endpoint
-could hide a failing path from another unit. On an earlier snapshot, before
-the timing fixes below, we also timed the fth_top netlist with each engine
+could hide a failing path from another unit. On an RTL snapshot before the
+engine timing registers, we also timed the fth_top netlist with each engine
 replaced by a WC timing model of its netlist (OpenSTA
 ``write_timing_model``), by hand and outside ``make synth``. No path between
-units failed in it, and its worst paths between units were these.
+units failed, and these were the worst. The first has since been cut by
+register A.
 
 =========  ================================================================
 WC slack   path between units
@@ -3598,21 +3580,15 @@ WC slack   path between units
            dispatch
 =========  ================================================================
 
-The first path ran through the parity check of the stage 0 to 6 LLR reads,
-which group A below now registers. On the final snapshot every endpoint of
-fth_top meets setup, and its worst path is the engine's own.
+Engine timing registers
+~~~~~~~~~~~~~~~~~~~~~~~
 
-Failing paths
-~~~~~~~~~~~~~
-
-Every unit meets setup at WC before placement. The first hierarchical run of
-fth_pe failed by -0.931 ns on 7,293 endpoints in three groups (A, B and C
-below). We changed the RTL for each of them, for two more groups (D and E)
-that the later runs exposed, for F and G after run 3, and for H after
-run 4. None is fixed by a clock change or an exception.
+These registers of the engine exist to meet 384 MHz. Each cuts a path that
+does not meet the period without it. None is replaced by a clock change or an
+exception. The letters are used elsewhere in these notes.
 
 =====  ====================================  ====================================  ==============
-group  path                                  RTL change                            decode latency
+reg.   path cut                              register                              decode latency
 =====  ====================================  ====================================  ==============
 A      beat read of the stage 0 to 6 flops,  parity error registered in            none
        parity check, fth_pe_seq fail,        ``fth_pe_llr_mem``, the frame fails
@@ -3643,159 +3619,66 @@ H      ``head_r`` of ``fth_pe_prog``, queue  two head entries of the queue held 
        ``count_r``
 =====  ====================================  ====================================  ==============
 
-- D was hidden behind A in the first run. ``s1_frame_r`` selects the running
-  list of its frame for all eight paths, and the mapped netlist drives it
-  through a chain of 25 buffers (1.3 ns) before the path request reaches
-  fth_path. The merge data alone also missed, by 0.05 ns, so we register the
-  statistics instead of duplicating the select. The decisions read the same
-  register, so B needs no port of its own.
-- E was hidden behind C. The early stop of a frame waited for its next beat
-  grant in the same cycle, and the fail it raised resets the frame in
-  fth_path.
-- F was the worst path of run 3, with 0.109 ns to spare. It is registered
-  ahead of layout, because placement may take that margin.
-- G was found in the RTL, not in a run. Every other cause of a fail reaches
-  fth_path the way F did, because the fail of a frame drops it from the pick
-  of the frame that sends the next path unit request, and that pick steers
-  the metrics and penalties into the metric adders. The request is now picked
-  from the frames' requests before their fail checks, and the fail only
-  drops it. A frame that fails in its pick cycle makes the other frame wait
-  one cycle.
-- H held all 319 endpoints under 0.3 ns in run 4. The sequencer decoded
-  the head and next instructions behind the eight-way read multiplexer of
-  the queue, whose select ``head_r`` fans out to every entry bit. The child
-  stage of the head then selected the row of the pointer table and counts
-  from which the allocation and the new counts were formed, and the beat
-  grant, which itself depends on both frames' head ops, enabled the write.
-  fth_pe_prog now also keeps the two head entries in registers
-  (``front_r``). They are loaded from the four entries that can reach the
-  head after the cycle's writes, so the pop count, which comes from the beat
-  grant, drives only a last four-way select. fth_pe_ptr forms the
+- D: ``s1_frame_r`` selects the running list of its frame for all eight
+  paths, and the mapped netlist drives it through a chain of 25 buffers
+  (1.3 ns) before the path request reaches fth_path. The statistics are
+  registered instead of duplicating the select, and the decisions read the
+  same register, so B needs no port of its own.
+- G: the fail of a frame drops it from the pick of the frame that sends the
+  next path unit request, and that pick steers the metrics and penalties
+  into the metric adders. The request is picked from the frames' requests
+  before their fail checks, and the fail only drops it. A frame that fails
+  in its pick cycle makes the other frame wait one cycle.
+- H: the sequencer would otherwise decode the head and next instructions
+  behind the eight-way read multiplexer of the queue, whose select ``head_r``
+  fans out to every entry bit, and the child stage of the head would select
+  the row of the pointer table and counts. fth_pe_prog keeps the two head
+  entries in registers (``front_r``), loaded from the four entries that can
+  reach the head after the cycle's writes, so the pop count, which comes from
+  the beat grant, drives only a last four-way select. fth_pe_ptr forms the
   allocation and its counts for each of the nine stages from the registered
   table, counts and live mask, and the instruction's stage only picks the
   row to write. An assertion checks that ``front_r`` always equals the queue
-  entries at ``head_r``, so the sequencer sees the same instructions in the
-  same cycles as before.
+  entries at ``head_r``. H about doubles fth_pe_ptr, which adds about 28,600
+  cells to an engine.
 - C and D each add one cycle to the wait of a leaf with splits for its path
-  grant, which now takes four cycles on every such leaf of the worst code
-  (see the latency budget). The engine testbench measured 821 cycles before
-  the five groups and 872 after them. We have not traced the RTL from before
-  the fixes, so it is not known why the rise is 51 cycles and not 68.
-  A, B, E, F and G cost no decode cycle, because a failing frame ends anyway and
-  the decisions already wait for fth_path. H costs none either, because
-  the head registers hold in every cycle what the queue read gave, and the
-  allocation of every stage adds no register.
+  grant, which takes four cycles on every such leaf (see "Latency budget").
+  The others cost no decode cycle, because a failing frame ends anyway, the
+  decisions already wait for fth_path, and the head registers hold in every
+  cycle what the queue read would give.
 
-The runs of fth_pe on the way, each of ``make synth DESIGN=fth_pe``,
-gave these figures. Run 5 is on the RTL with the older frame first (see
-"Older frame first") and before H.
+The two modules of H, each synthesized alone at list size 8 (``make synth
+DESIGN="fth_pe_ptr fth_pe_prog"``), give these slacks at WC before placement.
+A module alone has the port budget of a whole unit, so these figures show
+the margin of each part and not the slack of the whole path through the
+sequencer and the beat arbiter. The figures by start and end were taken by
+hand with OpenSTA on the same netlists.
 
-=====  ======  =======  ============  =========  ========  ========================  ===========
-run    groups  cells    area (um2)    WC slack   failing   worst path (cells of      run time
-       fixed                                     ends      logic)
-=====  ======  =======  ============  =========  ========  ========================  ===========
-1      A, B    713,385  123,729       -0.823 ns  2,465     o_pe_chunk[0] to          34 min 38 s
-                                                           s1_keys_r[537] (70)
-2      A to D  711,431  123,701       -0.033 ns  47        head_r[0] to              31 min 9 s
-                                                           u_path/o_pm[108] (62)
-3      A to E  709,097  123,570       0.109 ns   0         stage 7 macro to          34 min 58 s
-                                                           u_path/o_pm[108] (54)
-4      A to G  705,241  123,072       0.223 ns   0         ``u_prog/head_r[1]`` to   71 min 42 s
-                                                           ``u_ptr/count_r[286]``
-                                                           (46)
-5      A to G  705,498  123,129       0.271 ns   0         ``u_prog/head_r[1]`` to   62 min 3 s
-                                                           ``u_ptr/count_r[14]``
-                                                           (46)
-6      A to H  738,090  126,610       0.414 ns   0         ``u_core/o_pe_chunk[0]``  51 min 27 s
-                                                           to a stage 3 LLR flop
-                                                           of frame 1 (47)
-7      A to H  742,474  127,011       0.414 ns   0         ``u_core/o_pe_chunk[0]``  79 min 2 s
-                                                           to a stage 3 LLR flop
-                                                           of frame 0 (47)
-=====  ======  =======  ============  =========  ========  ========================  ===========
+==========================================  ============
+path at WC before placement                 slack
+==========================================  ============
+fth_pe_ptr, worst (``i_remap_anc`` to a     0.368 ns
+reference count)
+``i_alloc_stage`` to ``count_r``            1.521 ns
+``i_alloc`` to ``count_r``                  1.612 ns
+``count_r`` to ``count_r``                  0.927 ns
+fth_pe_prog, flops to ``o_instr`` or        1.743 ns
+``o_instr_valid``
+``i_instr_pop`` to flops                    1.624 ns
+``i_crc_ready`` to ``o_crc_valid``          0.912 ns
+==========================================  ============
 
-The worst path of run 3 ran from a stage 7 macro read through its SECDED
-decoder, the uncorrectable error and the fail of fth_pe_seq to the metric
-update of fth_path, with 0.109 ns to spare. Run 4 has groups F and G. The
-machine was shared with other synthesis, simulation and layout jobs, and
-two earlier runs on the way, with F alone and with F and G, were stopped at
-the former 60-minute limit or by hand at a load of 20 to 30 on eight cores.
-
-The stage 7 macro path no longer shows among the worst. Every one of the 319
-endpoints under 0.3 ns in run 4 (``pre_place_margin.txt``) lies on one path
-group of both frames, from the head of the instruction queue in
-``fth_pe_prog`` through the decode of the next instruction to the slot
-reference counts of ``fth_pe_ptr``, with 0.223 to 0.299 ns to spare. This
-is group H above. Run 5 repeats the synthesis after the beat arbiter and
-the split issue gave the older frame the macros and fth_path first, which
-put the older frame's parked flag, head op and beat valid ahead of the
-younger frame's grant. Its worst path and all 25 of its ends under 0.3 ns
-(0.271 to 0.299 ns) are on the same group, so the arbiter change did not
-make the engine slower before placement.
-
-Run 6 has H. It meets 384 MHz with 0.414 ns before placement and has no
-end under 0.3 ns (``pre_place_margin.txt`` is empty). Its worst paths run
-from the chunk select register of fth_pe_core to the write enables of the
-stage 0 to 6 LLR flops, and the path group of H no longer shows among the
-ten worst. H costs 32,592 cells (4.6 %) against run 5, most of it the
-allocation of every stage in fth_pe_ptr. Run 7 adds the reset of the entries
-of ``fth_pe_fifo`` (the program word queue of each frame and the rate-0
-queue of the leaf unit, 2,312 flops an engine), made for the gate-level
-tests (Fathom-SCL verification, "Gate-level tests"). It costs 4,384 cells
-(0.6 %) and leaves the slack and the worst path as they were. Its RTL is
-that of the current engine but for the split of the partial sums into
-stage modules, which a Yosys equivalence check proves to change no register
-or output (Fathom-SCL verification, "Equivalence of the partial-sum
-split"). Before run 6 we timed the two
-changed modules alone at list size 8 with ``make synth DESIGN="fth_pe_ptr
-fth_pe_prog"``, once on this RTL and once on a copy of the RTL before H with
-the same two runs added. A module alone has the port budget of a whole unit
-(0.651 ns before each input and after each output), so these runs show
-where H moved logic and how much, but not the slack of the whole path
-through the sequencer and the beat arbiter. The figures by start and end
-were taken by hand with OpenSTA on the same netlists.
-
-==========================================  ============  ============
-figure at WC before placement               before H      after H
-==========================================  ============  ============
-fth_pe_ptr cells (one frame)                14,667        28,974
-fth_pe_ptr worst slack                      0.088 ns      0.368 ns
-fth_pe_ptr endpoints under 0.3 ns           207           0
-``i_alloc_stage`` to ``count_r``            0.144 ns      1.521 ns
-``i_alloc`` to ``count_r``                  1.639 ns      1.612 ns
-``count_r`` to ``count_r``                  0.720 ns      0.927 ns
-fth_pe_prog cells (one frame)               6,324         8,598
-flops to ``o_instr`` or ``o_instr_valid``   1.526 ns      1.743 ns
-``i_instr_pop`` to flops                    1.668 ns      1.624 ns
-``i_crc_ready`` to ``o_crc_valid``          1.086 ns      0.912 ns
-==========================================  ============  ============
-
-- The stage of the instruction used to reach the counts 1.81 ns after it
-  entered fth_pe_ptr, and now 0.43 ns. If the worst path of run 4 ran
-  through the stage, its 0.223 ns put the stage about 0.57 ns into the
-  cycle, behind the queue read. The stage now comes straight from the head registers.
-- The worst path of fth_pe_ptr alone is now the remap from
-  ``i_remap_anc`` (0.368 ns against the unit port budget), which H did not
-  change. The new register-to-register path through the allocation of a
-  stage keeps 0.927 ns.
-- The write enable from the beat grant (``i_alloc``) is unchanged, so the
-  grant path of fth_pe_core remains. Its head op and next op now leave
-  the head registers, where the queue read took about 0.4 ns before.
-- ``i_crc_ready`` lost 0.17 ns in fth_pe_prog, because the word pop now
-  also steers the head registers. It stays well inside the budget.
-- The allocation of every stage about doubles fth_pe_ptr, which adds about
-  28,600 cells to an engine and 114,000 to fth_top with four engines.
-
-The proof-size engine (``fth_pe_proof``) was not run for H, because the
-machine had less than the 8 GB of free memory that the run needs while the
-other synthesis runs were going.
+The proof-size engine (``fth_pe_proof``) has not been synthesized with H.
 
 Engine cells by module
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The hierarchical run reports the cells of each kept module. The modules below
 hold most of the engine, each counted for both frames where it has one per
-frame. The areas are those of the standard cells, without the macros.
+frame. The areas are those of the standard cells, without the macros. The
+figures are from the engine run of the snapshot joined into the fth_top row
+above, which has no timing register F, G or H, so fth_pe_ptr is now about
+twice as large.
 
 ================  =======  ==========  ========
 module            cells    area (um2)  share of
@@ -3814,9 +3697,9 @@ other modules     79,867   9,935       11.3 %
 ================  =======  ==========  ========
 
 The stage 0 to 6 LLR flops with their read multiplexers and the partial sums
-of both frames make up half of the engine. The flop arrays were chosen to
-keep the F and G reads at 1,024 bits per cycle, so their size follows from
-the memory layout above and not from the mapping.
+of both frames make up half of the engine. The flop arrays keep the F and G
+reads at 1,024 bits per cycle, so their size follows from the memory layout
+above and not from the mapping.
 
 Layout
 ------
@@ -3844,6 +3727,22 @@ corners            WC (SS Liberty) and BC (FF Liberty), read by every step
 extraction         OpenRCX with the platform rules, the one SPEF annotated
                    to both corners
 =================  =========================================================
+
+Three runs have a core of their own size:
+
+- ``fth_llr_bank`` at 30 %, because its macro is 84 um tall and a core at
+  40 % is about 86 um on a side, where the flow's macro placer stops with
+  MPL-0006.
+- ``fth_pe_ports`` at 14 %, because it has 1,099 pins on about 1,000 cells,
+  and at 40 % and 18 % the flow's pin placer finds too few places on the
+  core edge and stops.
+- ``fth_pe_psum_s7`` at 25 %, because its 3,544 pins would give about 10 per
+  um of core edge at 40 %, about the density of ``fth_pe_ports`` at 14 %.
+
+The flow's floorplan step, run by hand outside ``make pnr`` on the netlists
+of the runs with macros, places the macros of ``fth_llr_bank``,
+``fth_llr_stage``, ``fth_pe_bits``, ``fth_pe_frame_proof`` and
+``fth_frz_store``.
 
 Corners
 ~~~~~~~
@@ -3888,16 +3787,16 @@ fth_top holds 3.3 million cells, far more than one run can hold in memory
 and time, so the block is laid out unit by unit. A unit of up to about
 40,000 cells is a run of its own. A larger unit is laid out by its
 submodules, each a run with the SDC of a whole unit, and at a reduced size
-where the unit or a submodule is still too large. The reduced sizes are the proof size
-of ``fth_pkg`` (list size 4, N = 16) and, for the load ports of fth_llr, a
-smaller window (``WINDOW``). fth_dma, at 40,685 cells, is taken whole. The
-engine's worst paths are taken at list size 8 in runs of their own modules:
-the metric update and split loop in ``fth_path``, the leaf statistics and
-eight-key sort in ``fth_pe_leaf``, the stage 7 and 8 macros with their
-SECDED decoders in ``fth_pe_wide_mem``, stages 7 and 8 of the partial sums
-of a frame in ``fth_pe_psum_stage``, and the program queue, pointer table,
-sequencer and bit memory of a frame with the smaller modules of the engine,
-each in a run of its own.
+where the unit or a submodule is still too large. The reduced sizes are the
+proof size of ``fth_pkg`` (list size 4, N = 16) and, for the load ports of
+fth_llr, a smaller window (``WINDOW``). fth_dma, at 40,685 cells, is taken
+whole. The engine's worst paths are taken at list size 8 in runs of their
+own modules: the metric update and split loop in ``fth_path``, the leaf
+statistics and eight-key sort in ``fth_pe_leaf``, the stage 7 and 8 macros
+with their SECDED decoders in ``fth_pe_wide_mem``, stages 7 and 8 of the
+partial sums of a frame in ``fth_pe_psum_stage``, and the program queue,
+pointer table, sequencer and bit memory of a frame with the smaller modules
+of the engine, each in a run of its own.
 
 =====================  ===========================  ==============================
 run                    stands for                   leaves out
@@ -3961,59 +3860,52 @@ fth_rm_fbuf,
 fth_rm_drain
 =====================  ===========================  ==============================
 
-The fth_llr runs, with the bank run counted sixteen times, cover the unit
-except its own logic: the input register (``fth_llr_skid``), the write
-select and address multiplexers of the sub-banks, and the ECC counters.
-That logic has no layout run and is timed only in the synthesis of the
-whole unit.
+These parts of the design are in no layout run at their shipped size and
+are timed only before placement:
 
-Three configurations are past the size of a run and are kept for ``make
-synth`` alone.
-
-- ``fth_llr_load`` at the shipped window of eight words has 59,157 cells.
-  Its parameters are the port count, the window and the words entered per
-  cycle, and fewer ports would shorten the chain of read choices that sets
-  its worst path. With a
-  window of four (``fth_llr_load_window4``, 41,882 cells, taken whole like
-  fth_dma) the four ports and their chain are kept, but each choice looks
-  at four words instead of eight, and its worst path has 34 cells of logic
-  where the full window has 41. The deepest read choice is therefore timed
-  only before placement.
-- ``fth_pe_psum`` has 87,144 cells for one frame. Each of its stages is a
-  ``fth_pe_psum_stage``, and the two largest are runs at list size 8:
-  stage 8 (``fth_pe_psum_s8``, 40,740 cells, taken whole like fth_dma) and
-  stage 7 (``fth_pe_psum_s7``, 25,936 cells). Stages 0 to 6 and the beat
-  output select of fth_pe_psum itself are in no run. The worst path of the
-  whole module, a select of 0.57 ns from ``i_beat_chunk`` to ``o_beta``
-  (16 cells), passes one stage and then that output select. Its part in
-  stage 8 is 12 cells deep. Should stage 8 not fit a run, its sums can be
-  split into the two halves of 128 bits by a second parameter, each half
-  with its own copy of the 24 pointer flops, because a beat reads and writes
-  a chunk of one half only.
-- ``fth_pe_proof`` (95,053 cells) is replaced in layout by one frame
-  (``fth_pe_frame_proof``) and the shared pipeline (``fth_pe_core_proof``)
-  at the same size, with ``fth_crc_proof``. The logic of fth_pe itself (the
-  frame selects, the path request pick and the result multiplexers) is in
-  none of these runs, so it is timed only before placement.
-
-At list size 8 the engine's stage 0 to 6 LLR flops (``fth_pe_llr_mem``,
-about 90,000 cells a frame), stages 0 to 6 of its partial sums and the own
-logic of ``fth_pe_core`` and of ``fth_crc`` (56,039 and 44,795 cells in
-"Engine cells by module") have no layout run. They are laid out at the proof
-size only.
+- The own logic of fth_llr: the input register (``fth_llr_skid``), the write
+  select and address multiplexers of the sub-banks and the ECC counters. The
+  fth_llr runs, with the bank run counted sixteen times, cover the rest.
+- The load ports of fth_llr at the shipped window of eight words
+  (``fth_llr_load``, 59,157 cells). The run ``fth_llr_load_window4``
+  (41,882 cells, taken whole like fth_dma) keeps the four ports and their
+  chain of read choices, but each choice looks at four words instead of
+  eight, and its worst path has 34 cells of logic where the full window has
+  41. The parameters of the load ports are the port count, the window and
+  the words entered per cycle, and fewer ports would shorten that chain.
+- Stages 0 to 6 and the beat output select of the partial sums
+  (``fth_pe_psum``, 87,144 cells a frame). Stages 8 and 7 are runs of their
+  own (``fth_pe_psum_s8``, 40,740 cells, and ``fth_pe_psum_s7``, 25,936
+  cells). The worst path of the whole module, a select of 0.57 ns from
+  ``i_beat_chunk`` to ``o_beta`` (16 cells), passes one stage and then the
+  output select, and its part in stage 8 is 12 cells deep. Should stage 8
+  not fit a run, its sums can be split into the two halves of 128 bits by a
+  second parameter, each half with its own copy of the 24 pointer flops,
+  because a beat reads and writes a chunk of one half only.
+- At list size 8, the stage 0 to 6 LLR flops (``fth_pe_llr_mem``, about
+  90,000 cells a frame) and the own logic of ``fth_pe_core`` and of
+  ``fth_crc`` (56,039 and 44,795 cells in "Engine cells by module"). They
+  are laid out at the proof size only, by ``fth_pe_frame_proof``,
+  ``fth_pe_core_proof`` and ``fth_crc_proof``, which stand for
+  ``fth_pe_proof`` (95,053 cells).
+- The own logic of fth_pe (the frame selects, the path request pick and the
+  result multiplexers), at any size.
 
 fth_pe_leaf is past 40,000 cells too. Its one submodule is a FIFO, it has no
-parameter, and the proof size would drop it to four paths. A run of
-about 60,000 cells fits the memory of this machine only when it runs alone
-(about 14 GB in detailed routing, see "Results"), so it is laid out whole.
+parameter, and the proof size would drop it to four paths, so it is laid out
+whole. A run of about 60,000 cells fits the memory of this machine only when
+it runs alone (about 14 GB in detailed routing).
 
-Every reduced run was synthesized on its own before placement, with the
-port budget below. The first four rows are from an earlier ``make synth
-DESIGN="fth_pe_wide_mem fth_pe_leaf fth_pe_proof fth_crc_buf"``. The others
-are from two runs of ``make synth`` side by side on the current RTL, each
-naming its runs in turn, with other synthesis, simulation and layout jobs
-on the machine. The synthesis-only configurations are in the table too.
-There is no row yet for the submodules of fth_srch and fth_rm, nor for
+Every reduced run and every synthesis-only configuration is synthesized on
+its own before placement, with the port budget below, by ``make synth
+DESIGN=<run>``. The first four rows are from ``make synth
+DESIGN="fth_pe_wide_mem fth_pe_leaf fth_pe_proof fth_crc_buf"`` on the engine
+RTL before timing register H. The rows of ``fth_pe_ptr`` and
+``fth_pe_prog`` are from ``make synth DESIGN="fth_pe_ptr fth_pe_prog"`` with
+H, before the entry reset of the engine's queues. The row of
+``fth_pe_psum`` is from before its split into stage modules. The others are
+from runs on the RTL as it stands, in which each run was named in turn.
+There is no row for the submodules of fth_srch and fth_rm, nor for
 ``fth_enc_crc`` and ``fth_enc_ins``.
 
 ====================  ======  ======  ===========  =========  ===================================
@@ -4075,29 +3967,9 @@ fth_enc_xform         21,139  0       2,665        +1.104 ns  ``check_bank_r`` t
                                                               (14)
 ====================  ======  ======  ===========  =========  ===================================
 
-The two rows of the partial-sum stages are from ``make synth
-DESIGN="fth_pe_psum_s8 fth_pe_psum_s7"`` on the split RTL, and the row of
-``fth_pe_psum`` is from before the split. Neither stage run has an end
-under 0.3 ns. Stage 7 has 3,544 pins, about 10 per um of core edge at
-40 % utilization, about the density of ``fth_pe_ports`` at its 14 %. We
-sized its core for 25 % (``fth_pe_psum_s7_UTILIZATION``) to leave the pin
-placer more room.
-
-The rows of ``fth_pe_ptr`` and ``fth_pe_prog`` are those of group H
-(see "Failing paths"), from the same target. Before H, ``fth_pe_ptr`` had
-14,667 cells and 0.088 ns, with 207 ends under 0.3 ns from
-``i_alloc_stage`` to the reference counts. ``fth_llr_load_window4`` has 151
-ends under 0.3 ns, all from ``i_wr_next``, and placement may take that
-margin.
-
-The core of ``fth_llr_bank`` is sized for 30 % utilization
-(``fth_llr_bank_UTILIZATION``), because its macro is 84 um tall and a core
-at 40 % is about 86 um on a side, where the flow's macro placer stops with
-MPL-0006. We ran the flow's floorplan step by hand, outside ``make pnr``,
-on the netlists of the runs with macros. Every one of them placed its
-macros: ``fth_llr_bank``, ``fth_llr_stage``, ``fth_pe_bits``,
-``fth_pe_frame_proof`` and ``fth_frz_store``. The macro placement of
-``fth_frz_store`` alone took 17 minutes on the loaded machine.
+Neither partial-sum stage run has an end under 0.3 ns.
+``fth_llr_load_window4`` has 151 ends under 0.3 ns, all from ``i_wr_next``,
+and placement may take that margin.
 
 Port budget
 ~~~~~~~~~~~
@@ -4116,26 +3988,25 @@ the engine these paths are:
 - the leaf statistics from the registers of ``fth_pe_leaf`` through the
   frame select of ``fth_pe`` into ``i_node_*`` of ``fth_path``;
 - the beat grant of ``fth_pe_core`` into the write enable (``i_alloc``) of
-  the slot reference counts of ``fth_pe_ptr``. Group H took the instruction
-  queue read and the stage select off this path, and ``fth_pe_frame_proof``
-  holds it whole at the proof size only;
+  the slot reference counts of ``fth_pe_ptr``, which ``fth_pe_frame_proof``
+  holds whole at the proof size only;
 - the partial-sum reads of ``fth_pe_psum`` into the PE array of
-  ``fth_pe_core`` (group C of "Failing paths"). A GC read also starts in
-  the stage below, at the slot select of its left sums.
+  ``fth_pe_core`` (register C). A GC read also starts in the stage below, at
+  the slot select of its left sums.
 
 The uncorrectable error of a stage 7 or 8 read is registered in
-``fth_pe_core`` as it leaves ``fth_pe_wide_mem`` (group A of "Failing
-paths"), so the former worst path of the engine, through the fail of
-``fth_pe_seq`` to the metric update of ``fth_path``, now starts at that
-register, and the wide-memory run covers the decoder part.
+``fth_pe_core`` as it leaves ``fth_pe_wide_mem`` (register F), so the path
+through the fail of ``fth_pe_seq`` to the metric update of ``fth_path``
+starts at that register, and the wide-memory run covers the decoder part.
 
 Between two stages of the partial sums, the right sums leave their
 register directly, so the run of the receiving stage covers them. The left
 sums pass the slot select of the sending stage first, and the receiving
 stage feeds them through the GC or Comb into its own sums, so this path has
 logic on both sides. From stage 7 to stage 8 both parts are under 0.25 of
-the period before placement, so each of the two runs covers the path. The
-parts are:
+the period before placement, so each of the two runs covers the path. We
+timed the parts with OpenSTA on the netlists of the two stage runs, outside
+``make synth``:
 
 ==============================================  =========================
 part                                            arrival at WC
@@ -4147,10 +4018,9 @@ sum                                             delay (0.994 ns in all)
 sum                                             delay (1.008 ns in all)
 ==============================================  =========================
 
-The select of stage 6 is in no run and was not timed on its own, so the
+The select of stage 6 is in no run and has not been timed on its own, so the
 path from stage 6 into stage 7 is covered by the stage 7 run only if that
-select stays within 0.25 of the period. We timed the parts with OpenSTA on
-the netlists of the two stage runs, outside ``make synth``.
+select stays within 0.25 of the period.
 
 Three paths cross the boundaries of the fth_llr runs, and one run covers
 each of them:
@@ -4161,8 +4031,9 @@ each of them:
   register and a few gates, which we take to be well under 0.25 of the
   period, so the load run covers the path. With the full window of eight
   words that run fails by 0.079 ns on 144 endpoints, all starting at
-  ``i_wr_next``, and with the window of four it meets with 0.187 ns. The synthesis of the whole unit meets on the same paths,
-  because there the stage part takes far less than the budget;
+  ``i_wr_next``, and with the window of four it meets with 0.187 ns. The
+  synthesis of the whole unit meets on the same paths, because there the
+  stage part takes far less than the budget;
 - the read of a sub-bank, from its macro through the SECDED decoder of
   ``fth_llr_bank`` and the sub-bank select of ``fth_llr_load`` into the
   load window. The bank part takes up to 0.78 ns (the uncorrectable flag)
@@ -4176,20 +4047,22 @@ We timed the parts of the last two by hand on the netlists of these runs,
 outside ``make synth``, as the worst path from or to the named ports at WC.
 The load part is from the full window of eight words.
 
-Hold across a boundary is covered when the driving part takes at
-least 0.05 of the period (130 ps) from the clock edge, the minimum input
-delay that the receiving run assumes. A run does not check this at its
-outputs, because its minimum output delay asks less.
+Hold across a boundary is covered when the driving part takes at least 0.05
+of the period (130 ps) from the clock edge, the minimum input delay that the
+receiving run assumes. A run does not check this at its outputs, because its
+minimum output delay asks less.
 
 Results
 ~~~~~~~
 
-Each row is from ``make pnr DESIGN=<run>`` on the RTL of the synthesis
-figures above. The machine ran other jobs at the
-same time, with a load average of 20 to 40 on eight cores, so the run times
-are several times those of an idle machine. The run time is the sum of the
-flow's steps. The area is the LEF area of the cells and macros, and the
-utilization is that area over the core.
+Each row is from ``make pnr DESIGN=<run>``, and every finished run passes
+``syn/check_layout.py``. The runs took RTL whose logic is that of their
+modules as they stand, and ``fth_pe_prog`` includes the entry reset of its
+queues. The machine ran
+other jobs at the same time, with a load average of 20 to 40 on eight cores,
+so the run times are several times those of an idle machine. The run time is
+the sum of the flow's steps. The area is the LEF area of the cells and
+macros, and the utilization is that area over the core.
 
 ==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
 run             cells   area       util.   macros  WC setup   WC hold    BC setup   BC hold    DRC  run time
@@ -4209,104 +4082,76 @@ fth_pe_prog     8,510   1,085.9    40.7 %  0       +0.696 ns  +0.035 ns  +1.157 
 fth_enc_crc     5,458   702.8      40.4 %  0       +1.380 ns  +0.017 ns  +1.647 ns  +0.043 ns  0    1 h 0 min
 ==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
 
-- fth_ras: the worst setup path at both corners runs from ``i_wdog_scale``
-  to the watchdog limit registers, and the worst WC hold path from
-  ``i_rst_n`` to ``engine_en_r``, the reset timed as data. The kernel ended
-  the detailed routing step after 25 minutes for lack of memory, and the run
-  was resumed from the global route with ``LAYOUT_RESUME=1`` and two
-  threads instead of four. The routing step then took 71 minutes and the
-  rest of the flow 9 minutes.
-- fth_path: the worst setup path at WC runs from an ancestor register of
-  the split candidates to the sort compare register ``s1_lt_r``, and at BC
-  from ``i_node_frame`` to ``o_node_ready``. The worst hold paths are
-  ``i_node_mag`` into a candidate magnitude register at WC and the hold
-  loop of ``s1_lt_r`` at BC. The run took the RTL of the last landing, whose
-  fth_path is today's, on a machine that ran two synthesis runs, a second
-  layout and simulation beside it. Detailed routing took 61 minutes with
-  four threads and peaked at 9.5 GB.
-- fth_llr_ingest: the worst setup path at both corners runs from
-  ``i_beat`` to ``o_wr``, through the unit from port to port, so it has
-  half the period under the port budget. Before placement it had 0.322 ns,
-  and placement took all but 0.068 ns of it. In fth_llr the beat comes from
-  the skid register and the write goes to a staging register, so the path
-  has more room inside the unit than in this run.
-- fth_llr_bank, fth_llr_stage, fth_pe_seq, fth_pe_restart and
-  fth_pe_ports: the worst setup paths are a macro read to ``o_rdata`` or
-  ``o_err_uncorr``, ``i_instr`` to ``o_beat``, ``i_restart_valid`` to
-  ``o_dp_disp_valid`` and ``i_frame_res_valid`` to ``o_res``. Every worst
-  hold path is a port into a register, a register onto itself or a
-  register into a macro input, at +0.013 ns to +0.096 ns.
-- fth_pe_ports has 1,099 pins on about 1,000 cells. At 40 % and then 18 %
-  utilization the flow's pin placer found too few places on the core edge
-  and stopped, so the run is sized at 14 % (``fth_pe_ports_UTILIZATION``).
-- The runs of this round took the RTL of the last landing (fth_path) or
-  today's RTL (the others) with two threads (four for fth_path), on a
-  machine that ran synthesis, simulation and a second layout beside them.
-  Each small run peaked at 1.6 to 2.4 GB.
-- fth_pe_bits: the worst setup path at both corners runs from a read of a
-  bit-memory macro to ``bits_r``, and the worst hold paths are ``i_init``
-  into a data register at WC and a scrub address register into a macro
-  address at BC. The run took today's RTL with two threads on a machine
-  that ran two other layouts, synthesis and a CI run beside it. Detailed
-  routing took most of the time and the run peaked at 5.7 GB.
-- fth_csr: the worst setup path at both corners is the ERRLOG_POP write
-  from ``i_paddr`` to the grant of the error ports (``o_log_ready``), the
-  path that was already the worst before placement. The worst hold paths
-  are ``i_pwdata`` into a register at WC and an error log entry onto itself
-  at BC. This was the fourth start of the run, on today's RTL with four
-  threads. Detailed routing needed four passes and peaked at 8.6 GB.
-- fth_pe_prog: the worst setup path at WC runs from the head pointer of
-  the program word queue to ``o_crc_entry``, and at BC from ``i_crc_ready``
-  to ``o_crc_valid``. The worst hold paths are ``i_stop`` into
-  ``parsing_r`` at WC and a queue entry onto itself at BC. The run took the
-  RTL with the queue entry reset. Its first detailed routing was ended by
-  the kernel for lack of memory, and it was resumed from the global route
-  with ``LAYOUT_RESUME=1`` and four threads. The run time counts the
-  resumed routing only, and the run peaked at 3.9 GB.
-- fth_enc_crc: the worst setup paths are a shift register to the aligned
-  payload at WC and ``o_done`` to ``o_wdata_even`` at BC, and the worst hold
-  paths ``i_shift`` into ``shift_r`` at WC and the last-beat flag into
-  ``o_done`` at BC. It was resumed from the global route in the same way
-  after the kernel ended its first detailed routing, and peaked at 2.6 GB.
+==============  ==========================================  ==========================================
+run             worst setup path                            worst hold path
+==============  ==========================================  ==========================================
+fth_ras         ``i_wdog_scale`` to the watchdog limit      ``i_rst_n`` to ``engine_en_r`` at WC, the
+                registers, both corners                     reset timed as data
+fth_path        an ancestor register of the split           ``i_node_mag`` into a candidate magnitude
+                candidates to ``s1_lt_r`` at WC,            register at WC, the hold loop of
+                ``i_node_frame`` to ``o_node_ready`` at BC  ``s1_lt_r`` at BC
+fth_llr_ingest  ``i_beat`` to ``o_wr``, both corners        not recorded
+fth_llr_bank    a macro read to ``o_rdata`` or              a port into a register, a register onto
+                ``o_err_uncorr``                            itself or a register into a macro input
+fth_llr_stage   a register-file read to ``o_rdata`` or      as fth_llr_bank
+                ``o_err_uncorr``
+fth_pe_seq      ``i_instr`` to ``o_beat``                   as fth_llr_bank
+fth_pe_restart  ``i_restart_valid`` to ``o_dp_disp_valid``  as fth_llr_bank
+fth_pe_ports    ``i_frame_res_valid`` to ``o_res``          as fth_llr_bank
+fth_pe_bits     a bit-memory macro read to ``bits_r``,      ``i_init`` into a data register at WC, a
+                both corners                                scrub address register into a macro
+                                                            address at BC
+fth_csr         the ERRLOG_POP write from ``i_paddr`` to    ``i_pwdata`` into a register at WC, an
+                the grant of the error ports                error log entry onto itself at BC
+                (``o_log_ready``), both corners
+fth_pe_prog     the head pointer of the program word queue  ``i_stop`` into ``parsing_r`` at WC, a
+                to ``o_crc_entry`` at WC, ``i_crc_ready``   queue entry onto itself at BC
+                to ``o_crc_valid`` at BC
+fth_enc_crc     a shift register to the aligned payload at  ``i_shift`` into ``shift_r`` at WC, the
+                WC, ``o_done`` to ``o_wdata_even`` at BC    last-beat flag into ``o_done`` at BC
+==============  ==========================================  ==========================================
+
+- The worst setup path of fth_llr_ingest runs through the unit from port to
+  port, so it has half the period under the port budget, and placement takes
+  all but 0.068 ns of its 0.322 ns. In fth_llr the beat comes from the skid
+  register and the write goes to a staging register, so the path has more
+  room inside the unit than in this run.
+- fth_ras, fth_pe_prog and fth_enc_crc were resumed from the global route
+  with ``LAYOUT_RESUME=1`` after their first detailed routing ran out of
+  memory. The run times of fth_ras and fth_pe_prog count the resumed
+  routing only.
+- Peak memory was 9.5 GB for fth_path, 8.6 GB for fth_csr, 5.7 GB for
+  fth_pe_bits, 3.9 GB for fth_pe_prog, 2.6 GB for fth_enc_crc and 1.6 to
+  2.4 GB for each of the smaller runs, nearly all of it in detailed routing.
+  fth_csr needed four passes of detailed routing.
 
 These runs have not finished and have no figures of the routed design:
 
-- ``fth_pe_leaf`` ran twice, each time from the start of a round, on the
-  RTL of the synthesis figures above. In the first run, after global routing
-  and its repairs it met setup at WC with +0.006 ns (16 endpoints on the
-  leaf keys and statistics had failed by up to 0.045 ns before the repair)
-  and had no hold violation. It had 61,798 cells, 4,180 of them hold buffers
-  from clock tree synthesis, in 7,171 um2 at 41 % utilization. The steps to
-  global routing took 78 minutes and peaked at 1.7 GB. The first pass of
-  detailed routing was half done after 65 minutes, at 14 GB, on a machine
-  that other jobs loaded to 15 to 30, and the run was stopped there. The
-  second run (``make pnr DESIGN=fth_pe_leaf``, six threads) reached global
-  routing in 50 minutes. Its repairs took the same 16 endpoints from
-  -0.045 ns to a worst setup slack of +0.006 ns (5.7 ps), with a worst hold
-  slack of +0.048 ns, 64,017 cells in 7,682 um2 and 43 % utilization. The
-  kernel ended its detailed routing for lack of memory 23 minutes in, at
-  13.7 GB and 20 % of the first pass, while the tests of other work used
-  most of the remaining memory. Neither run has a DRC count or a corner
-  report, so the leaf sort has no finished layout.
-- ``fth_crc_buf`` (18,449 cells before placement) ran twice, each time to
-  detailed routing. The first run was stopped by hand in the second pass,
-  after 95 minutes of routing at 6.7 GB with two threads and about 9,000
-  violations left, to free memory for the gate-level tests. The second run,
-  on today's RTL, met setup and hold after global routing (+0.936 ns and
-  +0.024 ns over both corners, 17,947 cells in 2,130 um2, 39.7 %
-  utilization). We stopped it 60 % into the first pass of detailed
-  routing, after 50 minutes at 5.1 GB with 6,231 violations, to free
-  memory for the Icarus compile of the gate-level tests. Both runs left
-  more violations in the first passes than the other runs of its size,
-  and neither has a DRC count or corner report.
-- ``fth_pe_ptr`` was started once, on the RTL of group H, and had not
-  finished when the jobs of its round ended. ``fth_dma`` had one start
-  and did not finish.
-- ``fth_enc_ins`` was ended by the kernel for lack of memory in its first
-  start and restarted, and had not finished detailed routing when the
-  session's jobs ended.
+- ``fth_pe_leaf`` ran twice, on the RTL of its synthesis row above, and is
+  listed as a miss. Both runs reached detailed routing, which needs about
+  14 GB here. One was stopped by hand halfway through the first pass on a
+  loaded machine, and the kernel ended the other for lack of memory at 20 %
+  of the first pass. After global routing and its repairs the better run met
+  setup with +0.006 ns (16 endpoints on the leaf keys and statistics failed
+  by up to 0.045 ns before the repair) and hold with +0.048 ns, with 64,017
+  cells in 7,682 um2 at 43 % utilization, 4,180 of them hold buffers from
+  clock tree synthesis. The leaf sort therefore has no DRC count or corner
+  report.
+- ``fth_crc_buf`` ran twice and is listed as a miss. Both runs were stopped
+  by hand in detailed routing to free memory for the gate-level tests. After
+  global routing the better run met setup and hold (+0.936 ns and +0.024 ns
+  over both corners, 17,947 cells in 2,130 um2, 39.7 % utilization). Both
+  left more violations in the first passes of detailed routing than other
+  runs of its size (6,231 at 60 % of the first pass, about 9,000 in the
+  second pass), and neither has a DRC count or corner report.
+- ``fth_pe_ptr`` (with H) and ``fth_dma`` have had one start each, and
+  ``fth_enc_ins`` two, the first ended by the kernel for lack of memory.
+  None of them finished before the jobs of its session ended.
 
-The runs of ``fth_pe_wide_mem``, ``fth_pe_psum_s8``, ``fth_pe_psum_s7``, ``fth_crc_proof``,
-``fth_pe_frame_proof``, ``fth_pe_core_proof``, ``fth_llr_load_window4``,
-``fth_pe_decide``, ``fth_pe_array``, ``fth_enc_xform`` and of the
-submodules of fth_frz, fth_srch and fth_rm have not been started.
+The runs of ``fth_pe_wide_mem``, ``fth_pe_psum_s8``, ``fth_pe_psum_s7``,
+``fth_crc_proof``, ``fth_pe_frame_proof``, ``fth_pe_core_proof``,
+``fth_llr_load_window4``, ``fth_pe_decide``, ``fth_pe_array``,
+``fth_enc_xform`` and of the submodules of fth_frz, fth_srch and fth_rm have
+not been started. A run of 25,000 to 30,000 cells needs 9 to 10 GB in
+detailed routing, and only one such run fits beside other work on this
+machine.
