@@ -1365,9 +1365,9 @@ response are selected there and loaded into flops at the setup edge. PRDATA
 and PSLVERR come straight from these flops in the access phase, and no input
 port reaches them through logic. A path from PADDR to PRDATA would cross the
 unit from port to port and get only half the period once both port delays
-are taken. PREADY is the reset input, so every access still completes in its first access phase from
-the first cycle after reset. That path has no logic, and the pre-placement
-timing leaves out the reset input.
+are taken. PREADY is the reset input, so every access completes in its first
+access phase from the first cycle after reset. That path has no logic, and
+the pre-placement timing leaves out the reset input.
 
 A write is decoded in its access phase and takes effect at the edge that
 ends it. PRDATA is zero for writes, for write-only registers and for
@@ -3540,13 +3540,13 @@ The rows were measured on these RTL versions:
 - fth_csr with PRDATA and PSLVERR on flops. Its worst path is an
   ERRLOG_POP write, which frees a log slot in the same cycle and so reaches
   the grant of the error ports.
-- fth_pe on today's engine RTL, except that the partial sums were one module
-  and not split into stage modules, a change that a Yosys equivalence check
-  proves to change no register or output (Fathom-SCL verification,
+- fth_pe on the current engine RTL, except that the partial sums were one
+  module and not split into stage modules, a change that a Yosys
+  equivalence check proves to change no register or output (Fathom-SCL verification,
   "Equivalence of the partial-sum split").
 - fth_top on the snapshot of the first item, joined with the engine of that
   snapshot. That engine has none of the timing registers F, G and H below,
-  and its fth_llr has the two-halves banks, so the row counts 8 bank macros
+  and that fth_llr predates the sub-banks, so the row counts 8 bank macros
   and 6 register files where fth_llr now has 16 and 3. Its timing step was
   run again by hand on the same joined netlist (``make run`` of the flow
   with the report script of ``syn/synth.sh``), in 3 minutes of the 24.
