@@ -3172,7 +3172,6 @@ Connections
   encode status to fth_dma. STATUS.ENC_IDLE is high while neither fth_enc nor
   fth_rm holds a job.
 
-
 fth_top_cnt sums the events of each counter and registers the sums once, so
 a counter moves two cycles after its event. CNT_ECC_UNCORR is the sum of the
 seven CNT_UNC_* counters fed by fth_top_cnt, and fth_csr adds the log RAM.
@@ -3545,7 +3544,7 @@ The rows were measured on these RTL versions:
   equivalence check proves to change no register or output (Fathom-SCL verification,
   "Equivalence of the partial-sum split").
 - fth_top on the snapshot of the first item, joined with the engine of that
-  snapshot. That engine has none of the timing registers F, G and H below,
+  snapshot. The row counts the joined netlist, four engines included. That engine has none of the timing registers F, G and H below,
   and that fth_llr predates the sub-banks, so the row counts 8 bank macros
   and 6 register files where fth_llr now has 16 and 3. Its timing step was
   run again by hand on the same joined netlist (``make run`` of the flow
