@@ -6,9 +6,11 @@ Verification plan
 
 The block is checked at the top level by a class-based SystemVerilog
 testbench around ``fth_top`` and by one transaction-level reference model.
-Both are written from ``interface.rst`` and the decoder arithmetic in
-``design.rst``, without reading the RTL. Expected values come from the model,
-whose code tables are generated from py3gpp.
+Both are written from the Fathom-SCL interface specification and the decoder
+arithmetic of the Fathom-SCL design notes, without reading the RTL. Expected
+values come from the model, whose code tables are generated from py3gpp. A
+quoted section title in the test tables below is one of the interface
+specification, and a row number is one of the Design review.
 
 Testbench
 ~~~~~~~~~
@@ -66,8 +68,8 @@ outcomes per hypothesis. A sibling of a detected hypothesis may be
 a deadline, host abort or write error can reach its batch. The observed
 records then fix the summary, the detection and error counts and the job code.
 
-The model takes these readings where the specification is silent, and each
-is open with the specification owner:
+The model takes these readings where the specification is silent, and none
+of them is confirmed by the specification yet:
 
 - Outcomes 5 to 9 count as error outcomes in the status entry.
 - Only ``HYP_DETECTED`` hypotheses enter the summary and the detection count.
@@ -84,7 +86,23 @@ Tests
 Each test starts from a reset and is selected with ``+TEST`` (a comma list,
 or ``all``). A test prints its counts, and the run ends with
 ``tb_top: N passed, M failed``. ``tb_srch_model`` checks the model alone on
-hand-made descriptors, beats and decode results.
+hand-made descriptors, beats and decode results. The top-level tests run in
+groups of one ``tb_top`` build:
+
+=======================  ==========================================================
+make target              tests
+=======================  ==========================================================
+``make test-top_main``   selfcheck, al_levels, dci_sizes, random, overlap, illegal,
+                         decerr, late_llrs, llr_errors, abort, ingest_rate,
+                         ingest_levels, throughput, llr_first_beat
+``make test-top_reset``  reset
+``make test-top_perf``   perf_engine_bound, perf_mixed, perf_latency, perf_supply
+``make test-top_load``   perf_load_contention
+``make test-top_enc``    the encoder tests of "Encoder path"
+``make test-top_ras``    the recovery tests of "Recovery tests"
+=======================  ==========================================================
+
+Every group is in ``make test`` and in the coverage run of CI, on seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -99,8 +117,8 @@ hand-made descriptors, beats and decode results.
        values, expansion order, record layout, ranking with ties and
        duplicates, status fields, each ingest rule, malformed first beats,
        one noiseless decode.
-     - ``interface.rst`` memory formats, legality, LLR ingest
-     - passes, 95 checks
+     - "Memory formats", "Search batch legality", "LLR ingest"
+     - passes, 95 checks (``make test-srch_model``)
    * - ``selfcheck``
      - APB driver, memory model, LLR driver and coded-bit sink against
        loopback partners, including read interleaving and error responses,
@@ -111,76 +129,75 @@ hand-made descriptors, beats and decode results.
      - One batch with a candidate at each aggregation level and two sizes,
        noiseless. Every record, summary and status equals the model's.
      - search path end to end
-     - passes on seed 1 (``make test-top_main``)
+     - passes
    * - ``dci_sizes``
      - 33 batches that carry every payload size from 12 to 140, each
        candidate also trying a neighbouring size.
      - search path end to end
-     - passes on seed 1 (``make test-top_main``)
+     - passes
    * - ``random``
      - Random batches of up to 64 hypotheses, 4 sizes and 8 RNTIs with
        random masks, CAND_ET and thresholds, with noise, random stall and
        backpressure.
      - search path, early termination, thresholds
-     - passes on seed 1 (``make test-top_main``)
+     - passes
    * - ``overlap``
      - Two open batches of 64 and 32 hypotheses streamed back to back, then
        again with a 3,000-cycle deadline on the older one.
-     - design review 6
-     - passes on seed 1 (``make test-top_main``)
+     - row 6
+     - passes
    * - ``illegal``
      - One illegal batch per rule, plus CAND_COUNT 0 and a misaligned
        RESULT_ADDR, each streamed and followed by a good batch. No record is
        written and CNT_LLR_DROP equals the beats sent.
-     - design review 2, legality
-     - passes on seed 1 (``make test-top_main``)
+     - row 2, legality
+     - passes
    * - ``decerr``
      - A candidate-table DECERR and a descriptor SLVERR, each streamed and
        followed by a good batch.
-     - design review 2, errors
-     - passes on seed 1 (``make test-top_main``)
+     - row 2, errors
+     - passes
    * - ``late_llrs``
      - Batches 4 to 7 fail, batch 8 with the same candidates is queued, and
        the stale LLRs of 4 to 7 arrive before batch 8's. They are all
        dropped and batch 8 equals the model.
-     - design review B2
-     - passes on seed 1 (``make test-top_main``)
+     - row B2
+     - passes
    * - ``llr_errors``
      - One batch with a short, a long, a wrong-TKEEP, a repeated, an
        out-of-range and a missing candidate, ended by the next batch's beats.
        Their hypotheses are ``HYP_LLR_ERROR`` and CNT_LLR_ERR counts them.
-     - ``interface.rst`` LLR ingest
-     - passes on seed 1 (``make test-top_main``)
+     - "LLR ingest"
+     - passes
    * - ``llr_first_beat``
      - Malformed first beats. The smallest legal candidate is AL 1 in seven
        beats, so a one-beat candidate is always malformed. Batch X streams
-       one-beat candidates at AL 1, 2 and 16 (last TKEEP right, one lane, all lanes), a first beat with
-       lanes unkept followed by the rest of its candidate, a short first
-       beat cut by the next index, a one-beat repeat of a good candidate, a
-       one-beat first copy followed by a good copy, and one-beat and short
-       out-of-range candidates, between good candidates of AL 1 to 4. X
-       ends on a one-beat candidate and must complete with no later beat.
-       Y and Z are bound first and sent at full rate, Y ending and Z
-       starting on a one-beat candidate. Records and statuses are checked
-       against the model, and CNT_LLR_ERR, CNT_LLR_DROP, IRQ_STATUS.ERROR
-       and the LLR entries of the error log against the model's counts.
-       Every good candidate, AL 1 ones included, is detected, and a batch
-       after them is ``JOB_OK``.
-     - ``interface.rst`` LLR ingest
-     - passes on seed 1 (``make test-top_main``) with 10 LLR errors and 49
-       dropped beats in X and 3 errors in Y and Z, and alone on seeds 2 to 8
+       one-beat candidates at AL 1, 2 and 16 (last TKEEP right, one lane,
+       all lanes), a first beat with lanes unkept followed by the rest of its
+       candidate, a short first beat cut by the next index, a one-beat repeat
+       of a good candidate, a one-beat first copy followed by a good copy,
+       and one-beat and short out-of-range candidates, between good
+       candidates of AL 1 to 4. X ends on a one-beat candidate and must
+       complete with no later beat. Y and Z are bound first and sent at full
+       rate, Y ending and Z starting on a one-beat candidate. Records and
+       statuses are checked against the model, and CNT_LLR_ERR,
+       CNT_LLR_DROP, IRQ_STATUS.ERROR and the LLR entries of the error log
+       against the model's counts. Every good candidate, AL 1 ones included,
+       is detected, and a batch after them is ``JOB_OK``.
+     - "LLR ingest"
+     - passes with 10 LLR errors and 49 dropped beats in X and 3 errors in
+       Y and Z, and alone on seeds 2 to 8
    * - ``abort``
      - SRCH_ABORT while a 64-hypothesis batch decodes, then a good batch.
      - abort under load
-     - passes on seed 1 (``make test-top_main``)
+     - passes
    * - ``ingest_rate``
      - Two batches of 32 candidates at each of AL 1, 2, 4, 8 and 16 at full
        rate while the engines load from the bank being filled. Both batches
        of a level are bound before their beats are sent. Each batch's beats
-       must be taken at 95% of cycles or better.
-     - design review 13
-     - passes on seed 1, 99 % or 100 % of cycles in every batch
-       (``make test-top_main``)
+       must be taken at 95 % of cycles or better.
+     - row 13
+     - passes, 100 % of cycles in both batches at every level
    * - ``ingest_levels``
      - Eight batches whose levels fall and rise within the batch: 16, 1,
        16, 2, 8, 1 repeated, AL 16 and seven AL 1 repeated, 1 up to 16 and
@@ -189,40 +206,38 @@ hand-made descriptors, beats and decode results.
        rate while engines load from the bank being filled. After its first
        beat a batch must take a beat in every cycle, and each gap is
        reported with the candidate it falls in and the one before it.
-     - ``interface.rst`` LLR ingest, design review C2
-     - passes on seed 1, 1.000 beats per cycle and no gap in every batch
-       (``make test-top_main``). On the RTL before the sub-banks it failed
-       in every batch, 0.825 to 0.932 beats per cycle.
+     - "LLR ingest", row C2
+     - passes, 1.000 beats per cycle and no gap in every batch
    * - ``reset``
      - Reset during a running batch, an ID read in the first cycle after
        reset, SCRUB_BUSY, a doorbell during the scrub, no descriptor fetch or
        LLR beat before the scrub ends, then a correct batch.
-     - design review 5, reset
-     - passes on seed 1 (``make test-top_reset``)
+     - row 5, reset
+     - passes
    * - ``throughput``
      - 64 hypotheses of A = 140 at AL 8 and 16 (N = 512) must finish within
        16,000 cycles of the last LLR. The latency of one such code from its
        last LLR to its record write is reported.
-     - throughput target, design review 8
-     - passes on seed 1 (``make test-top_main``)
+     - throughput target, row 8
+     - passes, 4,791 cycles
    * - ``perf_engine_bound``
      - 64 hypotheses of A = 140 whose LLRs have all landed before the first
        dispatch (engines disabled until then), within 16,000 cycles of the
        last LLR. The loaded latency on a second frame is reported.
-     - throughput target, design review 8
-     - passes on seed 1 (``make test-top_perf``)
+     - throughput target, row 8
+     - passes, 9,513 cycles
    * - ``perf_mixed``
      - The worst mixed batch: four sizes over AL 1 to 16, 16 programs from a
        cold program store, 64 hypotheses, noiseless, within 16,000 cycles of
        the last LLR.
      - throughput target, compile time
-     - passes on seed 1 (``make test-top_perf``)
+     - passes, 7,294 cycles
    * - ``perf_latency``
      - Dispatch to result of A = 140 at AL 8 and 16 on an idle engine,
        measured from the engine handshakes through probes that never drive,
        at most 900 cycles.
      - latency target
-     - passes on seed 1 (``make test-top_perf``)
+     - passes, 876 cycles at each level
    * - ``perf_load_contention``
      - Four idle engines take the first four hypotheses of one batch, A =
        140 at AL 8 and 16 on four candidates of one bank, without early
@@ -235,94 +250,31 @@ hand-made descriptors, beats and decode results.
        must be at most 900 cycles. Beside it the test prints the cycles from
        dispatch to the address handshake of the hypothesis's record write,
        with no limit of its own.
-     - latency target, design review C1
-     - passes on seed 1, 876 cycles for all four landed, 880 to 882
-       streaming and 878 to 879 with the program compiled (``make
-       test-top_load``). Before the older frame was given the macros first
-       it gave 876, 932 to 1,034 and 958 to 959, before the result registers
-       of fth_srch_rec 876 to 961, up to 1,052 and up to 959, and on the RTL
-       before the sub-banks 972 to 1,057, 1,039 to 1,145 and 961 to 973.
+     - latency target, row C1
+     - passes, 876 cycles for all four landed, 880 to 882 streaming and 878
+       to 879 with the program compiled
    * - ``perf_supply``
      - Instruction-supply stall cycles of the engine-bound run, counted from
        the program queues of the frames through probes.
-     - design review 9
-     - passes on seed 1 (``make test-top_perf``)
+     - row 9
+     - passes, 7.9 % of frame cycles
 
-The throughput test measured 4,510 cycles from the last LLR until the 64
-hypotheses finished (4,839 before the LLR banks were split into halves), and
-915 cycles from the last LLR to the record write of one worst code (947
-before the sub-banks).
-
-The ``perf`` tests give 9,220 cycles from the last LLR to the last record in
-the engine-bound case (a second frame takes up to 1,326 cycles from dispatch
-to result), 7,476 cycles for the mixed batch with a cold store, 876 cycles
-from dispatch to result for A = 140 at AL 8 and at AL 16 through the top
-level, and 2,150 instruction-supply stall cycles in 61,635 frame cycles
-(3.5 %). These are the figures of the coverage build of the sub-bank RTL.
-Before the sub-banks the same tests gave 4,701, 9,402, 7,388 and 879
-cycles and 3.6 %, so the mixed batch is 88 cycles slower and the rest are
-faster. The 88 cycles come from the way the last decodes pack onto the
-engine frames, not from fth_llr (Fathom-SCL design notes, "Mixed batch at
-the top level").
-
-With four loads from one bank, dispatch to result misses 900 cycles in
-every run of ``perf_load_contention``, on the RTL before the sub-banks and
-after them. Before them, when the four loads started together after every
-LLR had landed, the frames took their first instruction 166 cycles after
-dispatch (73 for a lone load in ``perf_latency``), and the results came
-972, 1,000, 1,028 and 1,057 cycles after dispatch.
-
-With the sub-banks every frame takes its first instruction 70 to 75 cycles
-after dispatch in all three runs, as a lone load does, so the loads no
-longer explain the excess. In the landed run the results still come 876,
-904, 933 and 961 cycles after dispatch, about 28 cycles apart in dispatch
-order, with no instruction-supply stall. While the bank fills, with the
-program compiled during the batch, the four take 961 to 1,052 cycles, and
-with the program compiled beforehand, each dispatched about 9 cycles after
-its candidate ends, they take up to 959. The landed excess came from the result path of
-fth_srch, which took one result at a time and only between records. With a
-result register per engine in fth_srch_rec the four landed results all come
-876 cycles after dispatch. While the bank fills the case still fails, with
-932 to 1,034 cycles when the program is compiled during the batch and 958 to
-959 when it is compiled beforehand. In the second run the four end within
-one cycle of each other, so the result path does not explain that excess.
-It came from the younger frames that joined each engine while the first
-four decoded (Fathom-SCL design notes, "Older frame first"). With the
-older frame first on the macros and in fth_path, the case passes in all
-three runs: 876 cycles for each landed result, 880 to 882 while the bank
-fills and 878 to 879 with the program compiled. It runs in a group of its
-own, ``make test-top_load``, which is no longer a known failure.
-
-Before the older-frame rules and the result registers, we ran the case with
-the record write time added (seed 1, plain ``tb_top`` build). The landed run gave 876,
-904, 934 and 962 cycles from dispatch to result and 904, 931, 965 and 989
-from dispatch to the record write, so each record follows its result by 27
-to 31 cycles, near the 25 that the design notes give a detection's record
-(two cycles and the deinterleaver's 23). The result of each of the second
-to fourth hypotheses was taken between two cycles before and four cycles
-after the record write of the one before it, and records are written one at
-a time. The streaming run gave 932 to 1,034 cycles to the result. With the
-program compiled beforehand the four were dispatched 54 to 108 cycles apart,
-their records never met, and each still took 958 or 959 cycles to its
-result, so the record path does not explain that run. These
-figures differ from the ones above by up to 18 cycles, and we did not look
-into why. Nothing here was traced in the RTL.
-
-In ``ingest_levels`` on the RTL before the sub-banks every gap came before
-the third beat of the candidate after a fall in level, up to 25 cycles after
-AL 16 or 8 then AL 1, and a batch took 0.825 to 0.932 beats per cycle. With
-the direct bank writes every batch takes a beat in every cycle after its
-first.
+The figures of the status column are those of the coverage build of the last
+whole ``make ci`` run, seed 1, each from the make target of its group. The
+throughput figures are cycles from the last LLR to the last record. The
+throughput test decodes while the LLRs arrive, and the engine-bound case
+starts to decode only after the last LLR, so its figure is the larger.
 
 Running
 ~~~~~~~
 
 ``make test-top`` builds the testbench with Verilator against
-``rtl/fth_top.f`` and runs every test, and ``make test-srch_model`` runs the
-model self-test. ``TOP_SEED`` and ``TOP_TEST`` select the seed and tests.
-The plusargs ``+BATCHES`` (random batches, 8 by default), ``+INGEST_MIN_PCT``
-and ``+MAX_CYCLES`` adjust the random test, the ingest threshold and the run
-watchdog.
+``rtl/fth_top.f`` and runs the tests of ``TOP_TEST`` with ``TOP_SEED``.
+``TOP_TEST=all``, the default, runs the tests of ``test-top_main`` and
+``test-top_reset`` except ``llr_first_beat``. ``make test-srch_model`` runs the
+model self-test. The plusargs ``+BATCHES`` (random batches, 8 by default),
+``+INGEST_MIN_PCT`` and ``+MAX_CYCLES`` adjust the random test, the ingest
+threshold and the run watchdog.
 
 Power-up state
 ~~~~~~~~~~~~~~
@@ -427,8 +379,9 @@ in ``dv/model``. No expected value comes from the design.
 Vectors
 ^^^^^^^
 
-``gen_vectors.py`` writes 867 UCI vectors. Besides 300 random legal (A, E)
-pairs, the file holds both sides of every rule that changes the code:
+``gen_vectors.py`` (``make vectors``) writes 867 UCI vectors. Besides 300
+random legal (A, E) pairs, the file holds both sides of every rule that
+changes the code:
 
 - every mother code size from 32 to 1,024 with each rate-matching mode that is
   legal there (puncturing is never legal at N = 32), with the first and last
@@ -447,15 +400,15 @@ pairs, the file holds both sides of every rule that changes the code:
 
 The generator keeps its cross-checks and stops on any difference it cannot
 explain. For the codes with parity-check bits, which sionna-no-rt cannot
-encode, it now compares sionna's information set with ours built without the
-parity-check bits, instead of N alone. The last run made 325 py3gpp chain
-checks, 571 sionna codeword checks and 190 of these set checks, and found the
-known pre-freeze difference on 64 vectors. The DCI file is unchanged, and no
-legal DCI code (589 of them) is affected by the difference.
+encode, it compares sionna's information set with ours built without the
+parity-check bits. The last ``make vectors`` made 325 py3gpp chain checks,
+571 sionna codeword checks and 190 of these set checks, and found the known
+pre-freeze difference on 64 vectors. No legal DCI code (589 of them) is
+affected by the difference.
 
-``tb_vectors`` compares the model with every vector (2,151 checks pass), so
-the model's code construction follows the clause reading of the pre-freeze,
-as the vectors do.
+``tb_vectors`` (``make test-vectors``) compares the model with every vector,
+in 2,151 checks, so the model's code construction follows the clause reading
+of the pre-freeze, as the vectors do.
 
 Testbench
 ^^^^^^^^^
@@ -485,7 +438,8 @@ Tests
 
 ``make test-top_enc`` runs every test below except ``enc_sweep``, which
 ``make enc-sweep`` runs outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
-override the vector file and the sweep length.
+override the vector file and the sweep length. The seeds in the status column
+were run with ``make test-top_enc TOP_SEED=<n>``.
 
 .. list-table::
    :header-rows: 1
@@ -502,8 +456,7 @@ override the vector file and the sweep length.
      - Every UCI vector through the encode ring, with TREADY stalls and AXI
        backpressure redrawn every 48 jobs, each frame compared beat by beat.
        A vector file that cannot be read, or holds no vector, fails the
-       test. Before this check a missing file passed with 0 vectors,
-       because the file errors were counted before the counts were cleared.
+       test.
      - passes, seeds 1 to 4
    * - ``enc_illegal``
      - Fifteen descriptors just outside the legal set (A of 0, 11, 1,013 and
@@ -534,8 +487,9 @@ override the vector file and the sweep length.
      - passes, seeds 1 to 4
    * - ``enc_throughput``
      - Cycles from the doorbell to the last beat of one job with N = 1,024
-       and E = 8,192, and the beats per cycle of 12 such jobs back to back
-       with TREADY held high, which must reach 0.25 (16 coded bits per cycle).
+       and E = 8,192, rung after the scrub, and the beats per cycle of 12
+       such jobs back to back with TREADY held high, which must reach 0.25
+       (16 coded bits per cycle).
      - passes, seeds 1 to 4
    * - ``enc_ring_full``
      - A two-entry status ring that software does not consume. One status
@@ -567,48 +521,49 @@ Results
 
 .. list-table::
    :header-rows: 1
+   :widths: 40 40 20
 
    * - measure
      - result
+     - make target
    * - UCI vectors through ``fth_top``
      - 867 frames, 830,582 coded bits, all equal
+     - ``test-top_enc``
    * - random sweep through ``fth_top``
      - 5,000 frames, 8,502,874 coded bits, all equal, in 536,382 cycles
+     - ``enc-sweep``
    * - doorbell to last beat, N = 1,024, E = 8,192, TREADY high
-     - 2,422 to 2,430 cycles over seeds 1 to 5
+     - 430 cycles on seed 1
+     - ``test-top_enc``
    * - 12 back-to-back jobs of E = 8,192, TREADY high
      - 0.491 beats per cycle (31.4 coded bits per cycle), limit 0.25
+     - ``test-top_enc``
    * - ``enc_abort``, queued case
      - one cut frame, two or three jobs without a frame, and the two
        descriptors read ahead run whole
+     - ``test-top_enc``
    * - ``enc_abort``, random pulses (80 lists, seeds 1 to 4)
      - 183 whole frames, 21 cut frames and 107 jobs without a frame, every
        list in the allowed order
+     - ``test-top_enc``
 
-Acceptance is not visible at the ports, so two checks are weaker than the
+Acceptance is not visible at the ports, so some checks are weaker than the
 rules behind them:
 
 - The status cycle count is checked against bounds only.
 - The mid-fetch abort cannot be aimed at a job that the encoder has taken. In
   every run the job had not been taken when the pulse came, so it ran whole
   as a new job, which the specification allows.
+- ``enc_disable`` cannot tell which consumed descriptors count as read
+  ahead, so the limit of two descriptors read ahead is not checked. It
+  allows four cycles after the CTRL write before it checks for descriptor
+  reads, so it cannot tell a read decided just before the write from one
+  decided just after.
 
 Uncorrectable errors in the encoder buffers and a reset in mid-frame are
-covered by ``ras_enc_flips`` and ``ras_reset`` of the recovery tests. The TAG
+checked by ``ras_enc_flips`` and ``ras_reset`` of the recovery tests. The TAG
 of a job whose descriptor read failed is not checked, because the
 specification does not say what it is.
-
-The test was written when the specification said only that clearing ENC_EN
-stops new fetches, so it checks neither the payload read of a descriptor
-already read nor ENC_IDLE, and prints both. In every pass on seeds 1 to 3,
-five descriptors had been consumed when the ring went quiet, all five ran to
-JOB_OK while ENC_EN was clear, and ENC_IDLE then read 1. The specification
-now states this behaviour, and the test does not yet assert it.
-Which of the five count as read ahead is not visible at the ports, so the
-limit of two descriptors read ahead is not checked. The test allows four
-cycles after the CTRL write before it checks for descriptor reads, so it
-cannot tell a read decided just before the write from one decided just
-after.
 
 Recovery tests
 ~~~~~~~~~~~~~~
@@ -646,8 +601,8 @@ switched for a test.
   stream low (``i_prog_valid`` and ``o_prog_ready`` of one ``fth_pe``).
   Neither side sees a transfer, so the frames of that engine wait for words
   and the stream resumes cleanly when the force is released after the
-  watchdog limit. Holding the LLR load VALID alone is not used, because the
-  load stream has no READY and ``fth_llr`` would count beats that the engine
+  watchdog limit. The LLR load VALID alone is not held, because the load
+  stream has no READY and ``fth_llr`` would count beats that the engine
   never saw.
 - AXI errors come from error ranges of the memory model, on the descriptor,
   candidate table, record, summary or status address of one job.
@@ -699,6 +654,14 @@ or to the status for a failed job.
 The scoreboard checks records of a batch with a failed record or summary write
 from the data the block sent, so the status counts can be checked as well.
 
+The encode host expects JOB_OK of every legal job. Over the victim of
+``ras_enc_flips``, which runs alone, the host is kept quiet and only the
+failures that JOB_MEM_ERROR explains are taken back (one for the code, one
+more for a cut frame). Any other failure of the host on that job still fails
+the test, but its text is not printed. The cut frame's beats before its last
+are compared with the model, and its last beat is not, because the
+specification does not say what a beat cut by a memory error carries.
+
 Tests
 ^^^^^
 
@@ -714,9 +677,10 @@ Tests
      - Double and single flips in the LLR banks, the staging accumulator,
        stages 7 and 8, the bit memory, the program store and the search
        landing buffer, and a parity error in the engine stage flops and the
-       compiler's flop arrays, each during a running batch. Flips in held error log entries, read back through
-       ERRLOG_DATA, count in CNT_UNC_LOG.
-     - review 1
+       compiler's flop arrays, each during a running batch. Flips in held
+       error log entries, read back through ERRLOG_DATA, count in
+       CNT_UNC_LOG.
+     - row 1
      - passes
    * - ``ras_winner_bits``
      - A noiseless hypothesis that the model detects has its frame's bit
@@ -730,14 +694,14 @@ Tests
        the other frame. A gets HYP_ENGINE_ERROR no earlier than the limit,
        B is requeued once and matches the model, CNT_WDOG and CNT_RESTART
        move by one, one watchdog log entry.
-     - review 1, review 3
+     - rows 1 and 3
      - passes
    * - ``ras_axi_errors``
      - SLVERR and DECERR on the descriptor, candidate-table, record, summary
        and status accesses of one batch each. A failed status is taken from
        the error log, and the ring goes on at the next slot. SLVERR on the
        last hypothesis's record during a deadline abort gives JOB_AXI_ERROR.
-     - review 1, review 4, requirements corner case
+     - rows 1 and 4, requirements corner case
      - passes
    * - ``ras_quarantine``
      - With RESTART_LIMIT 1, every engine starves until three are
@@ -745,7 +709,7 @@ Tests
        runs on it alone, and clearing and setting ENGINE_EN brings each
        engine back. With GOOD_CLEAR 2, two good decodes between restarts keep
        engine 0 in service and two restarts in a row quarantine it.
-     - review B3
+     - row B3
      - passes
    * - ``ras_reset``
      - Reset with a batch writing records and an encode frame streaming
@@ -756,7 +720,7 @@ Tests
        batch after it. The encode jobs open at the reset are abandoned with
        no status, and the next encode job gives JOB_OK with the model's
        frame.
-     - review 5
+     - row 5
      - passes
    * - ``ras_soak``
      - Rounds of two batches with random stalls and backpressure, each
@@ -811,7 +775,7 @@ Tests
        moves. The interface counts every read and says that some words are
        read twice at these sizes, but not which, so CNT_UNC_LLR is held
        between one and two counts per sibling load and the count is printed.
-     - review D3
+     - row D3
      - passes on seeds 1 to 3, CNT_UNC_LLR +8 for four loads at both sizes
    * - ``ras_close_walk``
      - Batch X has 12 AL 1 candidates: three good, one a beat short, one
@@ -829,15 +793,15 @@ Tests
        the logged candidate plus the walked candidates reported, and the
        next batch gives JOB_OK. The close and the candidate events are seen
        on the search interface of fth_llr through probes.
-     - review of the sub-banks, open case
-     - passes on seed 1 (first run failed on seeds 1 to 3, see below)
+     - Design review, "Review of the sub-banks"
+     - passes on seed 1
 
 Results
 ^^^^^^^
 
-Measured on seed 1 with ``make test-top_ras``, and repeated on seeds 2 and 3
-with the same outcomes. The time to the posted error is the figure that each
-test checks against 2,000 cycles.
+Measured on seed 1 with ``make test-top_ras``. Seeds 2 and 3 give the same
+outcomes. The time to the posted error is the figure that each test checks
+against 2,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -901,57 +865,20 @@ test checks against 2,000 cycles.
      - only the hypothesis of the flipped frame failed, on all four
        engines, both frames and both batch slots
 
-In ``ras_close_walk`` on seeds 1 to 3, which gave the same cycles, the end
-walk sent its eight CAND_LLR_ERROR events 8 to 15 cycles after the ending
-beat was taken at the port, and X's own last beat was taken in the cycle
-before that beat. Offsets below are the close on the search interface of
-fth_llr less the cycle of the ending beat.
-
-- Close 2 cycles before to 0 cycles after the beat (SRCH_ABORT written 4 to
-  2 cycles before it), and close 5 to 0 cycles before it from the deadline:
-  no walk, every hypothesis of the cut and missing candidates HYP_ABORTED,
-  CNT_LLR_ERR +1. These pass.
-- Close 1 to 8 cycles after the beat, by SRCH_ABORT or the deadline: all
-  eight events came after the close (at +8, one in its cycle). fth_srch gave
-  all 16 hypotheses HYP_ABORTED with one record each, and the batch one
-  status, but CNT_LLR_ERR moved by 9 where the interface gives 1.
-- Close 12 cycles after: four events before the close, three candidates
-  HYP_LLR_ERROR, CNT_LLR_ERR +9 where 4 is expected. Close 16 cycles after:
-  eight events before it, seven candidates HYP_LLR_ERROR, +9 where 8 is
-  expected. An event sent in the cycle before the close already ended
-  HYP_ABORTED, which the ordering rule allows.
-- Close 20 and 24 cycles after: the whole walk came first, eight candidates
-  HYP_LLR_ERROR, CNT_LLR_ERR +9. These pass.
-
-In every run each batch had one status and each hypothesis one record, no
-record or error log entry came after X's status, and the next batch gave
-JOB_OK with the model's results. The failures were of CNT_LLR_ERR alone,
-which counted every walked candidate while the interface counted only those
-with HYP_LLR_ERROR. fth_llr_ingest now ends the walk without events once the
-bank is closed, and the interface counts the candidates reported before the
-close. On that RTL, seed 1 gives no walk event after a close, and the
-closes 8, 12 and 16 cycles after the beat give 1, 5 and 8 reported
-candidates of which 0, 3 and 7 end HYP_LLR_ERROR, with CNT_LLR_ERR +2, +6
-and +9 (``make test-top_ras``, ras_close_walk).
-
-The scrub read as busy until cycle 2,046 after reset and as clear from cycle
+The scrub reads as busy until cycle 2,046 after reset and as clear from cycle
 2,048, within one APB access of the stated 2,048 cycles. In the quarantine
-test engines 0 to 2 were quarantined and engine 3 kept the batch running. The
-soak ran 16 rounds, every fault kind at least once, with no scoreboard or
-assertion failure.
+test engines 0 to 2 are quarantined and engine 3 keeps the batch running. The
+soak runs 16 rounds, every fault kind at least once, with no scoreboard or
+assertion failure. Run alone on seeds 1 to 3, the soak pulses ENC_ABORT in
+four rounds (two, one and one), and each pulse cuts the open frame and ends
+its job JOB_ABORTED.
 
-The encode host expects JOB_OK of every legal job. Over the victim of
-``ras_enc_flips``, which runs alone, the host is kept quiet and only the
-failures that JOB_MEM_ERROR explains are taken back (one for the code, one
-more for a cut frame). Any other failure of the host on that job still fails
-the test, but its text is not printed. The cut frame's beats before its last
-are compared with the model, and its last beat is not, because the
-specification does not say what a beat cut by a memory error carries.
-
-Run alone on seeds 1 to 3, the soak pulses ENC_ABORT in four rounds (two,
-one and one). Before the wait for an open frame was added these pulses
-aborted no encode job. With it, each of them cut the open frame and its job
-ended JOB_ABORTED.
+In ``ras_close_walk`` on seed 1 no walk event comes after a close. Closes 8,
+12 and 16 cycles after the ending beat give 1, 5 and 8 reported candidates,
+of which 0, 3 and 7 end HYP_LLR_ERROR, and CNT_LLR_ERR moves by 2, 6 and 9.
+Closes up to the ending beat's cycle give no walk, and every hypothesis of
+the cut and missing candidates ends HYP_ABORTED. An event sent in the cycle
+before the close may still end HYP_ABORTED, which the ordering rule allows.
 
 ``ras_crc_flips`` flips entries of noiseless hypotheses of the sent size only,
 so entries of frames that stop early are not targeted. It finds the entries
@@ -961,11 +888,10 @@ through internal signals of fth_crc and fth_pe (``crc_started``,
 Running
 ^^^^^^^
 
-``make test-top_ras`` runs the eleven tests in one ``tb_top`` run.
-``ras_close_walk`` alone runs about 63,000 cycles.
-The plusarg ``+RAS_ROUNDS`` sets the soak length (16 by default). The whole
-group runs about 320,000 cycles on seed 1 (161 seconds of wall time on a
-loaded machine).
+``make test-top_ras`` runs the eleven tests in one ``tb_top`` run. The
+plusarg ``+RAS_ROUNDS`` sets the soak length (16 by default). The whole group
+runs about 320,000 cycles on seed 1, of which ``ras_close_walk`` takes about
+63,000.
 
 Unit testbenches
 ----------------
@@ -973,6 +899,7 @@ Unit testbenches
 Each unit that is hard to reach from the top level has its own testbench in
 ``dv/tb/<unit>``, run by ``make test-<unit>``. Expected values come from the
 reference model or from the specification's rules coded in the testbench.
+Every test below is in ``make test`` and in the coverage run of CI.
 
 ============  =====================================================================
 test          what it checks
@@ -989,9 +916,12 @@ frz           every legal DCI program against the model, slot reuse, supply to
               four engines, store errors, encode masks of every code size and
               mode, the PC boundaries, random legal encode codes against the
               model, decode and encode requests meeting, answer buffer errors,
-              reset during masks
+              reset during masks, shortened codes whose E is not a multiple of
+              N / 32 (``odd_e``)
 llr           rate recovery of every legal K against the model, sequence rules,
-              malformed candidates, ingest rate, bank errors
+              malformed candidates, one-beat and unkept first beats and beats
+              ahead with no batch queued (``first_beat``), ingest rate, load
+              time, bank errors
 path          split selection, tie-break, saturation and SPC rules
 path_proof    the same at the proof size, and 70 codes of N = 16 decoded leaf by
               leaf against the testbench's own list decoder (every noiseless code
@@ -1004,10 +934,11 @@ crc_proof     the same at the proof size, and 17 CRC6 code cases of N = 16:
               the last leaf and early stop
 engine        noiseless and noisy frames, equal metrics, all-pairs splits, early
               stop, threshold, two frames, latency, the older frame's latency
-              with a younger decode joining it, flush (a result waiting behind
-              the other frame's among them), memory and program
-              errors (a flipped CRC entry among them), restarts at every point of
-              a frame with the program uses checked, all against the model
+              with a younger decode joining it (``older_latency``), flush (a
+              result waiting behind the other frame's among them), memory and
+              program errors (a flipped CRC entry and leaves that no F or G
+              produced among them), restarts at every point of a frame with the
+              program uses checked, all against the model
 engine_proof  the same tests at the proof size except the two latency tests,
               flush, restart and memory errors, plus codes sent with E = 16,
               all against the model, with the pointer-safety checkers bound
@@ -1015,9 +946,10 @@ csr           register access, reset values, interrupt coalescing, the error
               log, every counter with its sums and saturation, fth_top_cnt alone
 dma           prefetch, 4 KB splits, eight reads, status ring full, failed status
               writes, reset in traffic
-srch          validation, expansion, dispatch order, records, ranking, duplicates,
-              deadline, abort, early termination, requeued results with their
-              program uses, a host abort in the cycle of a dispatch
+srch          validation, expansion, dispatch order, records, ranking, duplicates
+              (``dup_crc`` among them), deadline, abort, early termination,
+              requeued results with their program uses, a host abort in the
+              cycle of a dispatch
 enc           CRC, parity-check bits and codewords of every N against the model,
               illegal edges, AXI, payload and mask errors, aborts at every stage,
               payload ECC flips, reset in traffic, the core's rate
@@ -1026,27 +958,29 @@ rm            every UCI vector, every N and mode, the E boundaries, failed
               buffer flips, reset in mid-frame, the coded-bit rate
 ras           scrub length, watchdog expiry against the register formula, both
               frames expiring, quarantine, the last working engine, re-enable,
-              GOOD_CLEAR, a restart that ends while a result is held, random
-              traffic against a cycle model
+              GOOD_CLEAR, a frame whose result is held past the end of its
+              engine's restart (``late_result``), random traffic against a cycle
+              model
 ============  =====================================================================
 
 The ``_proof`` tests build their testbench a second time with
-``FTH_PROOF_SIZE`` (list size 4, N = 16, see ``design.rst``, Proof size), in
-a build folder of their own. Their codes come from the compiler rules of that
-size, and every noiseless code must be detected with its payload at metric 0.
+``FTH_PROOF_SIZE`` (list size 4, N = 16, Fathom-SCL design notes, "Proof
+size"), in a build folder of their own. Their codes come from the compiler
+rules of that size, and every noiseless code must be detected with its
+payload at metric 0.
 
-- ``engine_proof`` passes all 312 checks at seeds 1 to 10. Its latency, flush,
-  restart and memory error tests are not run at this size, because their
-  timing points and backdoors follow codes of N = 512 and the shipped
-  memories.
-- ``model_proof`` checks 200 codewords at E of 16, 108 and 1,728 against an
-  encoder built from the polar sequence, a CRC by polynomial division and the
-  generator matrix, and 300 noiseless frames. For 1,440 noisy frames at
-  -2 to 10 dB per mother-code bit, a winner's metric must equal the metric of
-  its own word and never exceed that word's maximum-likelihood score, and from
-  8 dB on the list decoder must return the maximum-likelihood word. Seeds 1 to
-  9 pass, and the list decoder never returned a word worse than the
-  maximum-likelihood word.
+- ``make test-engine_proof`` passes all 312 checks at seeds 1 to 10. Its
+  latency, flush, restart and memory error tests are not run at this size,
+  because their timing points and backdoors follow codes of N = 512 and the
+  shipped memories.
+- ``make test-model_proof`` checks 200 codewords at E of 16, 108 and 1,728
+  against an encoder built from the polar sequence, a CRC by polynomial
+  division and the generator matrix, and 300 noiseless frames. For 1,440
+  noisy frames at -2 to 10 dB per mother-code bit, a winner's metric must
+  equal the metric of its own word and never exceed that word's
+  maximum-likelihood score, and from 8 dB on the list decoder must return
+  the maximum-likelihood word. Seeds 1 to 9 pass, and the list decoder never
+  returned a word worse than the maximum-likelihood word.
 - ``model_proof`` checks agreement with maximum likelihood and the
   compiler's split counts, not the list rules against a second
   implementation. Those rules are pinned by the comparison of ``engine_proof``
@@ -1067,7 +1001,8 @@ value of each of the eight final paths.
 floating-point baseline on the same frames, and writes ``accuracy.json`` into
 the build folder. ``make accuracy`` runs the block error rate study, the
 false-alarm study and a study of the metrics of correct decodes outside CI,
-and fails when a figure misses its target or was not measured.
+and fails when a figure misses its target or was not measured. Every figure
+of this section comes from ``make accuracy`` at its default seed, 3212.
 
 Channel and quantization
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1091,12 +1026,12 @@ carries it. One step is 0.25 in natural-log units and the clip level is about
   AL 2 point the mean is 3.8 and about 8 % of the values clip.
 - Stored and internal LLRs saturate at 127, four times the channel clip,
   which leaves room for the repetition sums of AL 8.
-- We compared scales 1.5, 2, 3, 4, 6 and 8 on 3,000 frames at one Es/N0 per
-  code point (``--scale``). Scales 2 to 6 gave the same error count within
-  its statistical spread. Scale 1.5 lost at AL 8, and scale 8, which clipped
-  40 % of the values at AL 2, lost there.
-- The path metric of a correctly decoded frame stayed at or below 539 at
-  every point, well inside the 12-bit range.
+- The scale of 4 lies inside the range that loses nothing. With 3,000 frames
+  at one Es/N0 per code point (``ACCURACY_ARGS=--scale``), scales 2 to 6 give
+  the same error count within its statistical spread, while scale 1.5 loses
+  at AL 8 and scale 8, which clips 40 % of the values at AL 2, loses there.
+- The largest metric of a correct decode in the metric study is 573, well
+  inside the 12-bit range.
 
 Baseline
 ~~~~~~~~
@@ -1119,10 +1054,10 @@ generator's chain on four frames of each code point, and checks that both
 decoders decode 16 noiseless frames per point.
 
 As a check on the baseline itself, the run decodes 1,000 frames per code
-point at the lowest Es/N0 without the CRC and compares the best-metric path
-with sionna-no-rt's ``PolarSCLDecoder`` (L = 8, double precision) on the same
-LLRs. sionna replaces rate-1 sub-trees with a single flip, so a few frames
-can differ.
+point at the lowest Es/N0 without the CRC (``--cross-check``) and compares
+the best-metric path with sionna-no-rt's ``PolarSCLDecoder`` (L = 8, double
+precision) on the same LLRs. sionna replaces rate-1 sub-trees with a single
+flip, so a few frames can differ.
 
 ===============  ===============  =============  =============
 code point       baseline errors  sionna errors  same decision
@@ -1178,7 +1113,7 @@ frame. A point counts as near 10^-2 when its BLER lies between 0.3 and 3
 times 10^-2, and every such point must have at least 100 errors in both
 decoders.
 
-Measured with ``make accuracy`` (seed 3212):
+Measured at the shipped thresholds (4095, see "False alarm"):
 
 ===============  ==============  ==============  ========  ================  ===========
 code point       model Es/N0     baseline Es/N0  gap       95 % interval     fewest
@@ -1192,10 +1127,8 @@ A = 140, AL 8    -5.872 dB       -5.909 dB       0.037 dB  0.025 to 0.051    101
 
 In Eb/N0 the model reaches 10^-2 at 3.14, 2.44 and 2.03 dB. The target is a
 gap of at most 0.25 dB, and the upper end of the interval is below it at all
-three points. These figures were measured at thresholds of 4095, which are
-also the shipped values (see False alarm). The run that added the threshold
-studies gave the same error counts. The error counts behind the table, with 20,000 frames per
-point, are below.
+three points. The error counts behind the table, with 20,000 frames per
+point:
 
 ===============  =======  ============  ===============
 code point       Es/N0    model errors  baseline errors
@@ -1245,7 +1178,7 @@ for k = 8, 12 and 16, or the run fails. The second point rests on the
 shape of the CRC and is not tested beyond the two CRC passes below, whose
 metrics lie near the medians of their levels.
 
-Measured with ``make accuracy`` (seed 3212, thresholds 4095):
+Measured at thresholds of 4095:
 
 ========  ==========  ==========  ==========  ========  ==========
 level     hypotheses  CRC fail    passed CRC  detected  expected
@@ -1277,7 +1210,9 @@ expected  8,000,000    31,250      1,953       122
 Two hypotheses passed the CRC and were reported as detections, one at AL 2
 with metric 45 and one at AL 16 with metric 413, against 3.81 expected. The
 target of at most one in 200,000 allows five in 1,000,000, so it is met. The
-check values follow ``2^-k`` within their spread.
+check values follow ``2^-k`` within their spread. The margin is small,
+because the rate rests on the CRC alone: with 0.76 expected per 200,000, a
+run of 200,000 gives two or more with a probability of about 18 %.
 
 The metric study decodes 20,000 frames at each level point with a sent DCI
 and keeps the metric of every correct decode. The two distributions, in
@@ -1304,15 +1239,14 @@ lie above the correct decodes. Each halving threshold rejects 7 % to 52 % of
 the correct decodes at its level point, which raises the block error rate
 at that point from between 0.005 and 0.013 to between 0.08 and 0.52, far
 beyond the 0.25 dB that the target leaves. On the frames of the block error
-rate study, the halving thresholds of AL 2, 4 and 8 give the model a block
-error rate of 0.96 to 0.98 at A = 100, 0.56 to 0.62 at A = 64 and 0.10 to
-0.16 at A = 140 over the Es/N0 grids, where the baseline stays between
-0.002 and 0.035. The smaller payloads lose more, because their correct
-decodes carry larger metrics. Going the other way, a threshold at the 99.9th percentile of correct decodes keeps at
-least 99.9 % of the noise-only paths below it, so it buys nothing. We
-therefore ship 4095 at every level, which keeps the gap of the block error
-rate table, and the false-detection rate rests on the CRC alone at 0.76
-expected per 200,000 hypotheses.
+rate study, the halving thresholds of AL 2, 4 and 8 give the
+model a block error rate of 0.96 to 0.98 at A = 100, 0.56 to 0.62 at A = 64
+and 0.10 to 0.16 at A = 140 over the Es/N0 grids, where the baseline stays
+between 0.002 and 0.035. The smaller payloads lose more, because their
+correct decodes carry larger metrics. A threshold at the 99.9th percentile
+of correct decodes keeps at least 99.9 % of the noise-only paths below it,
+so it buys nothing. The shipped threshold is therefore 4095 at every level,
+and the false-detection rate rests on the CRC alone.
 
 The overlap comes from the channel of the study. At BLER 10^-2 a noise-only
 candidate's LLRs are smaller than those of a sent DCI at the same noise
@@ -1340,18 +1274,17 @@ Running
 harness and runs the three studies in the environment of ``make vectors``.
 The block error rate study keeps to two processes, the harness and the
 baseline, and the metric and false-alarm studies run two harness processes
-(``--processes``). The run above took 108 minutes on a machine shared with
-other jobs, 61 minutes for the metric and false-alarm studies and 46 for the
-block error rate study. A short run on a lightly loaded machine decoded about
-three times faster. ``ACCURACY_ARGS`` passes options to ``accuracy.py``:
-``--frames`` per Es/N0 point, ``--hypotheses`` per level,
-``--metric-frames`` per level, ``--processes``, ``--seed``, ``--scale``,
-``--grid`` (Es/N0 points per code point as JSON), ``--codes``, ``--cross-check``, ``--halving`` (thresholds
-whose gap to report when the false-alarm study is skipped),
-``--skip-bler``, ``--skip-metric`` and ``--skip-false-alarm``.
-A subset of the code points (``--codes``) needs a ``--grid`` entry for each
-code it names, and a run of a subset always counts as failed, because both
-targets need all three points.
+(``--processes``). The whole run takes about 110 minutes on a machine
+shared with other jobs, of which the metric and false-alarm studies take about
+60. ``ACCURACY_ARGS`` passes options to ``accuracy.py``: ``--frames`` per
+Es/N0 point, ``--hypotheses`` per level, ``--metric-frames`` per level,
+``--processes``, ``--seed``, ``--scale``, ``--grid`` (Es/N0 points per code
+point as JSON), ``--codes``, ``--cross-check``, ``--halving`` (thresholds
+whose gap to report when the false-alarm study is skipped), ``--skip-bler``,
+``--skip-metric`` and ``--skip-false-alarm``. A subset of the code points
+(``--codes``) needs a ``--grid`` entry for each code it names, and a run of
+a subset always counts as failed, because both targets need all three
+points.
 
 Gate-level tests
 ----------------
