@@ -1599,7 +1599,7 @@ adds no points.
 
 In CI the tests run only here. ``make test-coverage`` calls ``make
 coverage`` and then repeats the count of passed and failed tests as its last
-line. ``make test`` still builds and runs the same tests without coverage in
+line. ``make test`` builds and runs the same tests without coverage in
 ``$(BUILD)``, for runs outside CI.
 
 Builds and runs
@@ -1620,18 +1620,17 @@ Every testbench is therefore built by its own rule and run by its own
 - compiles the constructors at ``-O0`` (``OPT_SLOW``).
 
 Coverage puts tens of thousands of point registrations into the
-constructors, which run once. At ``-O1`` gcc had not finished those of
-``tb_top`` after 40 minutes. A ``-CFLAGS -O1`` of a testbench would reach the
-constructors as well, so the script passes it as ``OPT_FAST`` and
+constructors, which run once, and gcc at ``-O1`` does not finish those of
+``tb_top`` within 40 minutes. A ``-CFLAGS -O1`` of a testbench would reach
+the constructors as well, so the script passes it as ``OPT_FAST`` and
 ``OPT_GLOBAL`` instead.
 
 The model self-tests (``vectors``, ``model``, ``model_proof`` and
 ``srch_model``) run in the coverage build as well, but the script builds
 their testbenches (``COV_PLAIN_TOPS``) without coverage. They build no RTL
 module, and the package functions that the model calls would be counted as
-covered by them.
-Testbench, model and formal checker files are not instrumented. Toggle
-coverage is not collected.
+covered by them. Testbench, model and formal checker files are not
+instrumented. Toggle coverage is not collected.
 
 How points are counted
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1691,15 +1690,20 @@ The file excludes:
   or a generate condition;
 - the default arm of thirteen state machines whose enumeration has an arm
   for every state;
-- the test of TLAST on a good first beat in ``fth_llr_ingest``, which no
-  legal stream reaches (see "Uncovered code");
+- the test of TLAST on a good first beat in ``fth_llr_ingest`` (lines 297
+  to 302), which no legal stream reaches, because the smallest candidate
+  (AL 1, E = 108) has 7 beats and a batch with an aggregation level code
+  above 4 is illegal;
 - every if or case arm whose statement is a ``return``.
 
 The last entry works around Verilator 5.052, which never counts the point of
-such an arm, even when it runs. We checked this on a small module whose
-function returned from every case arm: every arm stayed at zero while the
-function was called with each value. The whole line is excluded, so the
-implicit else arm of an ``if`` that returns goes with it.
+such an arm, even when it runs. On a small module whose function returned
+from every case arm, every arm stayed at zero while the function was called
+with each value. The whole line is excluded, so the implicit else arm of an
+``if`` that returns goes with it. The pattern does not match an arm whose
+``return`` stands on a line of its own, so ``fth_rm_walk.sv`` lines 71 to
+75 count as missed although they run (their inner else arm is hit 32,123
+times).
 
 Cover points
 ~~~~~~~~~~~~
@@ -1757,125 +1761,34 @@ Two points are weaker than the case they stand for:
 Results
 ~~~~~~~
 
-The figures below come from ``make test-coverage`` inside the last whole
-``.ci/run`` (see "Run time in CI"), on the RTL with the engine's head
-registers, the registered APB read and ``llr_first_beat``, in a fresh clone
-on the eight-core machine with other jobs beside it. All 25 test targets
-passed.
+The last whole ``.ci/run`` (see "Run time in CI") ran ``make test-coverage``
+in a fresh clone. All 25 test targets passed, and the coverage after
+exclusions was:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 24 24
+===================  ==========================
+measure              result
+===================  ==========================
+line points hit      1,112 of 1,112 (100.0 %)
+branch points hit    1,910 of 1,922 (99.4 %)
+cover points         10 of 10 reached
+===================  ==========================
 
-   * - unit
-     - line points hit
-     - branch points hit
-   * - ``fth_crc``
-     - 46 of 46
-     - 59 of 60
-   * - ``fth_csr``
-     - 71 of 71
-     - 85 of 86
-   * - ``fth_dma``
-     - 68 of 68
-     - 176 of 176
-   * - ``fth_enc``
-     - 76 of 76
-     - 158 of 158
-   * - ``fth_frz``
-     - 186 of 187
-     - 242 of 246
-   * - ``fth_llr``
-     - 96 of 96
-     - 185 of 188
-   * - ``fth_path``
-     - 47 of 47
-     - 52 of 52
-   * - ``fth_pe``
-     - 220 of 221
-     - 380 of 380
-   * - ``fth_ras``
-     - 17 of 17
-     - 21 of 24
-   * - ``fth_rm``
-     - 94 of 94
-     - 168 of 170
-   * - ``fth_srch``
-     - 171 of 171
-     - 348 of 348
-   * - ``fth_top``
-     - 6 of 6
-     - 6 of 6
-   * - memory wrappers
-     - 13 of 13
-     - 36 of 36
-   * - total
-     - 1,111 of 1,113 (99.8 %)
-     - 1,916 of 1,930 (99.3 %)
-
-The latest whole CI run (see "Run time in CI"), with the new llr, frz and
-engine cases and the exclusion of the first beat with TLAST, gave 1,112 of
-1,112 lines (100.0 %) and 1,910 of 1,922 branches (99.4 %). Its per-unit
-figures are in ``build/coverage/report/summary.txt`` of that run, and the
-table above is of the run before it.
-
-Every cover point was reached:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20
-
-   * - cover point
-     - hits
-   * - ``c_equal_metrics``
-     - 2,249
-   * - ``c_dec_puncture_edge``
-     - 2
-   * - ``c_dec_shorten_edge``
-     - 6
-   * - ``c_dec_e_above_n``
-     - 237
-   * - ``c_enc_puncture_edge``
-     - 32
-   * - ``c_enc_shorten_edge``
-     - 25
-   * - ``c_enc_e_above_n``
-     - 492
-   * - ``c_crc_pass_threshold``
-     - 20
-   * - ``c_deadline_last_wr_err``
-     - 1
-   * - ``c_winner_bits_uncorr``
-     - 3
-
-The packages ``fth_pkg``, ``fth_if_pkg``, ``fth_enc_pkg``, ``fth_mem_pkg``,
-``fth_pe_pkg``, ``fth_rm_pkg``, ``fth_srch_pkg`` and ``fth_tables_pkg`` and
-the modules ``fth_pe_frame``, ``fth_ram_sp_cell`` and ``fth_ram_1r1w_cell``
-carry no point after exclusions.
+The per-unit figures of that run are in ``report/summary.txt`` of its build
+folder. The packages ``fth_pkg``, ``fth_if_pkg``, ``fth_enc_pkg``,
+``fth_mem_pkg``, ``fth_pe_pkg``, ``fth_rm_pkg``, ``fth_srch_pkg`` and
+``fth_tables_pkg`` and the modules ``fth_pe_frame``, ``fth_ram_sp_cell`` and
+``fth_ram_1r1w_cell`` carry no point after exclusions.
 
 Uncovered code
 ~~~~~~~~~~~~~~
 
-These are the points that no test reached in that run, largest first. They
-are the input for new tests. The line blocks are those
-of the run's uncovered list. The single arms were carried over from an
-earlier run by reading the changes since, because the report lists whole
-blocks only.
+The 12 branch points that the last run missed are the input for new tests.
+The report lists whole blocks only, so the single arms below were read from
+the annotated sources of the whole run before it, less the points that the
+cases added since are known to reach (``first_beat`` of ``make test-llr``,
+``odd_e`` of ``make test-frz`` and ``orphan_leaf`` of ``make test-engine``).
+The list has not been checked against the annotated sources of the last run.
 
-- ``fth_llr_ingest.sv`` lines 298 to 300: a first beat that is good and
-  also the last of its candidate. It cannot occur. The smallest candidate
-  (AL 1, E = 108) has 7 beats, and a batch with an aggregation level code
-  above 4 is illegal, so a first beat with TLAST is malformed and takes the
-  other arm (lines 304 to 311, reached by ``llr_first_beat``). The test of
-  TLAST there (lines 297 to 302) is now excluded. The missing else arm of
-  the head check at line 247, a beat ahead of ``P`` with no batch at the
-  head, was missed as well.
-- ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
-  frozen, which becomes a one-bit rate-1 leaf.
-- ``fth_pe_seq.sv`` lines 246 and 247: a leaf, rate-0 or header word that
-  arrives in ``S_RUN``, which gives HYP_PROG_ERROR. The ``prog_error`` test
-  of ``tb_engine`` sends unknown opcodes and store errors, not such a
-  program.
 - ``fth_frz.sv`` line 291: a mask short enough to end the compile without
   a walk (``mask_short``).
 - Saturation arms: ``fth_ras`` restart and good-decode streak counters
@@ -1884,26 +1797,25 @@ blocks only.
   ``fth_frz_walk`` (lines 179 and 281), ``fth_llr_ingest`` (line 503),
   ``fth_ras`` (line 94) and ``fth_srch_prog`` (line 200). Every compile
   leaves W_HEAD, so the arm missed at ``fth_frz_walk`` line 179 is the wait
-  there, which cannot happen inside fth_frz (see M02 under Mutants).
+  there, which cannot happen inside fth_frz (see M02 under "Mutants").
+- ``fth_rm_walk.sv`` lines 71 to 75, which run but are never counted (see
+  "Exclusions").
 
-``llr_first_beat`` was written for the malformed first beats of
-``fth_llr_ingest``, which earlier runs missed (lines 304 to 311 and the
-single arms at lines 264, 282, 292 and 312). In the run above none of them
-is in the uncovered list. The single arms were read from a ``tb_top`` build
-with line coverage on ``fth_llr_ingest.sv`` alone, running
-``llr_first_beat`` with seed 1, before that run.
-
-Three unit cases have been added for the first three points since that
-run:
+The cases added for the points that earlier runs missed are:
 
 - ``first_beat`` of ``make test-llr`` sends one-beat candidates at AL 1, 2
   and 16, a first beat with a lane unkept and no TLAST, and beats ahead of
-  ``P`` while no batch is queued (lines 304 to 311 and the arm at line 247).
+  ``P`` while no batch is queued (``fth_llr_ingest.sv`` lines 304 to 311
+  and the else arm of the head check at line 247). ``llr_first_beat`` of
+  ``make test-top_main`` reaches the same lines at the top level.
 - ``odd_e`` of ``make test-frz`` compiles three shortened codes whose E is
-  not a multiple of N / 32 (lines 146 to 148).
+  not a multiple of N / 32, which reach the one-bit rate-1 leaf at stage 0
+  of ``fth_frz_walk.sv`` (lines 146 to 148). It also checks that the
+  model's program of each of these codes holds such a leaf.
 - ``orphan_leaf`` of ``make test-engine`` sends leaves that no F or G
-  produced, after the header, after a left leaf and after a Comb (lines 246
-  and 247). A header word in ``S_RUN`` is not sent, because the design notes
+  produced, after the header, after a left leaf and after a Comb, which
+  give HYP_PROG_ERROR in ``S_RUN`` of ``fth_pe_seq.sv`` (lines 246 and
+  247). A header word in ``S_RUN`` is not sent, because the design notes
   do not give the outcome of a second ``OP_HEADER``.
 
 No DCI code reaches the one-bit leaf of ``fth_frz_walk``. In the reliability
@@ -1914,40 +1826,7 @@ information bit at an even u has a frozen neighbour above it. A check
 outside the make targets, with py3gpp 0.6.0 and the size, mode and
 pre-freeze rules of the design notes, found no such pair in any of the 589
 DCI codes. The leaf is reached only at the ports of fth_frz, with codes
-that fth_srch never requests. The ``odd_e`` phase also checks that the
-model's program of each of its codes holds such a leaf.
-
-We ran ``make coverage TESTS="engine llr frz" JOBS=1`` with these cases and
-the exclusion. The three tests passed, and every point named above was hit.
-The counts are 7 for the malformed first beat, 80 for the ahead beat with
-no batch queued, 18 for the one-bit leaf and 6 for the leaf in ``S_RUN``.
-The run fails on the seven cover points bound into ``tb_top``, which it
-does not build. For the three testbenches alone it gives the figures below.
-The same three testbenches before the new cases and the exclusion gave 186 of 187 lines
-of fth_frz, 179 of 188 branches of fth_llr and 220 of 221 lines of fth_pe,
-and the other figures were the same. The whole coverage run has not been
-repeated.
-
-=========  ==============  =================
-unit       lines hit       branches hit
-=========  ==============  =================
-fth_crc    45 of 46        58 of 60
-fth_frz    187 of 187      242 of 246
-fth_llr    95 of 96        183 of 186
-fth_path   47 of 47        52 of 52
-fth_pe     221 of 221      377 of 380
-=========  ==============  =================
-
-An earlier run also missed an arm of the old ``fth_llr_load``, in which a
-load port waited for its siblings to gather. That code went with the
-sub-banks. fth_llr with its new load, staging and bank logic reaches every
-line point in this run and 180 of its 188 branch points.
-
-``fth_rm_walk.sv`` lines 71 to 75 are not a test hole. They are arms whose
-block ends in a ``return`` on a line of its own, which the exclusion pattern
-does not match, and the outer arm reads zero while the inner else arm inside
-it was hit 32,123 times. They are the same Verilator fault and count as
-missed in the figures above.
+that fth_srch never requests.
 
 Run time in CI
 ~~~~~~~~~~~~~~
