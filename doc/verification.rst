@@ -2060,6 +2060,38 @@ Formal proofs
 
 ``make formal`` runs every SymbiYosys project of ``dv/formal`` and then the
 same properties as concurrent SVA in Verilator. It is part of ``make ci``.
+Each property is written twice in its checker. With ``FORMAL`` defined it is
+a clocked assertion of one boolean expression, which is the form that the
+formal front end accepts. Otherwise it is a concurrent assertion with an
+implication and a message.
+
+=============================  ======================  ================================  ==============================
+proof                          sby project, tasks      mode and depth                    SVA testbench
+=============================  ======================  ================================  ==============================
+pointer safety, unit harness   ``ptr.sby``: owner,     prove, depth 4; cover, depth 16   ``tb_pe_ptr``
+                               free, read, count,
+                               cover
+pointer safety, frame slice    ``frame.sby``: owner,   prove, depth 4; cover, depth 16   ``make test-engine_proof``
+                               free, read, count,
+                               cover
+status path job accounting     ``job.sby``: once,      prove, depth 4 (progress 24);     ``tb_job_stat``
+                               slot, log, progress,    cover, depth 40
+                               cover
+encode job accounting          ``enc.sby``: header,    prove, depth 4; cover, depth 30   ``tb_enc_job``
+                               offer, cover
+search job accounting          ``srch.sby``: intake,   bmc 12, 16, 26; take prove,       ``tb_srch_job``, seeds 1 and 2
+                               groups, batch, cover,   depth 2; covers 16, 32 and 14
+                               batch_cover, take,
+                               take_cover
+=============================  ======================  ================================  ==============================
+
+The encode project runs first (``make formal-enc``), then the search project
+(``make formal-srch``, without ``batch_cover``, which ``make
+formal-srch-batch`` runs outside CI), then the pointer-safety and status path
+projects and their two testbenches. Every task has a limit of
+``FORMAL_LIMIT`` seconds (300, and 900 in ``make ci``, where the tasks run one
+at a time). The target fails unless every task reports PASS, so a failed,
+undecided or timed-out proof fails it.
 
 Pointer-safety proof
 ~~~~~~~~~~~~~~~~~~~~
@@ -2098,11 +2130,6 @@ each.
 
 Properties
 ^^^^^^^^^^
-
-Each property is written twice in the checker. With ``FORMAL`` defined it is
-a clocked assertion of one boolean expression, which is the form that the
-formal front end accepts. Otherwise it is a concurrent assertion with an
-implication and a message.
 
 =======================  =====  ==============================================
 property                 group  holds when
@@ -2160,9 +2187,10 @@ Depth and run time
 
 Every group is a full proof by k-induction (sby ``prove`` mode). Induction
 closes at k = 2 in both harnesses, and the projects run with depth 4. The
-owner, free and read groups each carry ``a_count_exact`` as well. Without it
-their induction fails, because the counts of a stage that no update touches
-could be wrong for any number of cycles.
+owner, free and read groups each carry ``a_count_exact`` as well, because
+without it their induction fails: the counts of a stage that no update
+touches could be wrong for any number of cycles. No task takes more than 5
+seconds.
 
 A cover task in each project reaches five cases: all four live paths on one
 slot at an allocation, two paths on every used slot, a count falling
@@ -2171,22 +2199,17 @@ of a stage whose previous write is still in its PE cycle, which the
 sequencer allows only for the op after a rate-0 leaf. They are reached at
 steps 3 to 7 in the unit harness and 6 to 12 in the frame slice.
 
-``make formal`` runs the 10 sby tasks one after the other, each with a limit
-of 300 seconds, then builds and runs ``tb_pe_ptr``. The whole target takes
-30 to 50 seconds on two cores, and no task takes more than 5 seconds. It
-fails unless every task reports PASS, so a failed, undecided or timed-out
-proof fails the target.
-
 Simulation
 ^^^^^^^^^^
 
 ``tb_pe_ptr`` drives the unit harness for 200,000 cycles with random legal
 inputs, including occasional resets, and the concurrent form of every
-property of ``fth_pe_ptr_check`` is checked on every cycle. At seed 1 there
-are 122,542 allocations. Of these, 25,678 have paths that move, 643 have two
-paths on every used slot and 6,782 have all four paths on one slot. There are
-91,710 checked reads and 122,534 checked writes. The testbench fails if
-either sharing case, reads or writes are not reached.
+property of ``fth_pe_ptr_check`` is checked on every cycle. At seed 1
+(``make formal``) there are 122,542 allocations. Of these, 25,678 have paths
+that move, 643 have two paths on every used slot and 6,782 have all four
+paths on one slot. There are 91,710 checked reads and 122,534 checked
+writes. The testbench fails if either sharing case, reads or writes are not
+reached.
 
 The proof-size engine testbench (``make test-engine_proof``) binds
 ``fth_pe_ptr_check`` into the pointer units of both frames and
@@ -2198,53 +2221,54 @@ fails.
 Planted faults
 ^^^^^^^^^^^^^^
 
-We applied each fault below to a copy of the RTL. Every group ran alone as a
-bounded check of 12 steps in the unit harness and 16 steps in the frame
-slice, without the count invariant in the other groups. The concurrent form
+Each fault below was applied by hand to a copy of the RTL and run against
+the sby groups and the SVA testbenches. No script in the repository applies
+them. In the unit harness the tasks ran with the settings of ``make
+formal``. A fault that the induction leaves undecided was then run as a
+bounded check of 12 steps. The frame slice ran bounded checks of 16 steps
+without the count invariant in the other groups, and the concurrent form
 ran in ``tb_pe_ptr`` for the faults in ``fth_pe_ptr`` and in the proof-size
-engine testbench for the faults in ``fth_pe_seq``, with no limit on the
-number of errors.
+engine testbench for those in ``fth_pe_seq``, with no limit on the number
+of errors. A bounded check stops at its first failing step, so a column
+lists the properties that fail at that step.
 
-==  ==========  ===============================  ====================  ====================
-id  file        fault                            failed in sby         failed in simulation
-==  ==========  ===============================  ====================  ====================
-F1  fth_pe_ptr  every slot counts as free        a_alloc_from_free,    the same and
-                                                 a_alloc_distinct,     a_write_owned
+The unit-harness column is of today's ``fth_pe_ptr``, which forms one
+allocation for every stage and writes the row of the stage of the
+instruction. The frame-slice and simulation columns were run on an earlier
+form of ``fth_pe_ptr`` that formed one allocation for the stage of the
+instruction alone, and they have not been repeated on today's form.
+
+==  ==========  ===============================  ===========================  ======================  ====================
+id  file        fault                            failed in the unit harness   failed in the frame     failed in simulation
+                                                                              slice (earlier form)    (earlier form)
+==  ==========  ===============================  ===========================  ======================  ====================
+F1  fth_pe_ptr  every slot counts as free        owner and free groups:       owner and free groups   a_alloc_from_free,
+                                                 a_alloc_from_free,                                   a_alloc_distinct,
+                                                 a_alloc_distinct,                                    a_alloc_ascending,
+                                                 a_alloc_ascending                                    a_write_owned
+F2  fth_pe_ptr  the highest sharer keeps the     owner and free groups:       owner and free groups   a_alloc_keeper,
+                slot                             a_alloc_keeper,                                      a_alloc_from_free,
+                                                 a_alloc_from_free,                                   a_alloc_ascending
                                                  a_alloc_ascending
-F2  fth_pe_ptr  the highest sharer keeps the     a_alloc_keeper,       the same
-                slot                             a_alloc_from_free,
-                                                 a_alloc_ascending
-F3  fth_pe_ptr  every moving path gets the       a_alloc_distinct,     the same and
-                first free slot                  a_alloc_ascending     a_write_owned
-F4  fth_pe_ptr  counts after an allocation come  a_count_exact,        the same
-                from the old pointers            a_write_owned,
-                                                 a_read_referenced,
-                                                 a_live_referenced
-F5  fth_pe_ptr  a leaf end keeps the old counts  a_count_exact,        the same and
-                                                 a_free_suffices,      a_write_owned
-                                                 a_alloc_from_free,
-                                                 a_alloc_distinct
-S1  fth_pe_seq  a beat writes the old pointers   a_write_own_slot      a_write_own_slot
+F3  fth_pe_ptr  every moving path gets the       owner and free groups:       owner and free groups   a_alloc_distinct,
+                first free slot                  a_alloc_distinct,                                    a_alloc_ascending,
+                                                 a_alloc_ascending                                    a_write_owned
+F4  fth_pe_ptr  counts after an allocation come  undecided at depth 4 (a      owner, read and count   a_count_exact,
+                from the old pointers            failure of ``make            groups, the read group  a_write_owned,
+                                                 formal``), bounded check     with a_live_referenced  a_read_referenced,
+                                                 fails at step 4:             alone                   a_live_referenced
+                                                 a_count_exact,
+                                                 a_write_owned
+F5  fth_pe_ptr  a leaf end keeps the old counts  a_count_exact in all four    owner, free and count   a_count_exact,
+                                                 groups                       groups                  a_free_suffices,
+                                                                                                      a_alloc_from_free,
+                                                                                                      a_alloc_distinct,
+                                                                                                      a_write_owned
+S1  fth_pe_seq  a beat writes the old pointers   not in this harness          a_write_own_slot        a_write_own_slot
                 of the child stage
-S2  fth_pe_seq  a beat reads through the last    a_read_own_slot,      a_read_own_slot,
-                allocated slots                  a_read_referenced     a_read_referenced
-==  ==========  ===============================  ====================  ====================
-
-These faults were first planted in ``fth_pe_ptr`` when it formed one
-allocation for the stage of the instruction. It now forms one for every
-stage and writes the row of that stage. We planted F1 to F5 again in that
-form, in the unit harness only, with the task settings of ``make formal``.
-F1, F2 and F3 fail the owner and free groups, each with the properties of
-the table above, and F5 fails ``a_count_exact`` in all four groups. F4 ends
-undecided at the proof depth of 4, which ``make formal`` also reports as a
-failure, and a bounded check of 12 steps fails it at step 4 with
-``a_count_exact`` and ``a_write_owned``. The frame slice and the
-simulation columns were not run again for the new form.
-
-A bounded check stops at its first failing step, so the sby column lists the
-properties that fail at that step in the unit harness. F1 to F5 fail the
-same groups in the frame slice. There the first failing step of F4 in the
-read group shows only ``a_live_referenced``.
+S2  fth_pe_seq  a beat reads through the last    not in this harness          a_read_own_slot,        a_read_own_slot,
+                allocated slots                                               a_read_referenced       a_read_referenced
+==  ==========  ===============================  ===========================  ======================  ====================
 
 Limits
 ^^^^^^
@@ -2295,10 +2319,6 @@ below. Two checkers are bound into the RTL:
 
 Properties
 ^^^^^^^^^^
-
-Each property is written twice in its checker, as a clocked assertion of
-one boolean for sby under ``FORMAL``, and otherwise as a concurrent
-assertion with an implication and a message.
 
 =====================  ========  ===============================================
 property               group     holds when
@@ -2385,10 +2405,10 @@ asserts the rule itself, its assertion is named.
 The bounds follow from these figures. A status in flight posts at most 9
 cycles after its take (up to 3 cycles to issue, up to 4 to the done, one to
 post). A waiting status can find the other ring's status in flight and then
-lose one alternation to it, so it waits at most 19 cycles. We did not check that either bound is
-reached. A ring of SIZE 0
-is always full under the specification's fullness rule, so its statuses
-never post. The bound applies to rings with room.
+lose one alternation to it, so it waits at most 19 cycles. Whether either
+bound is reached is not checked. A ring of SIZE 0 is always full under the
+specification's fullness rule, so its statuses never post. The bound applies
+to rings with room.
 
 Depth and run time
 ^^^^^^^^^^^^^^^^^^
@@ -2405,10 +2425,6 @@ waiting, both rings waiting on a held status, and a search status waiting on
 a full ring. The last is reached at step 35, after the log RAM scrub and 16
 log entries. The task takes about 25 seconds.
 
-``make formal`` runs these 5 tasks after the 10 pointer-safety tasks, then
-builds and runs both SVA testbenches. The whole target took 105 seconds on
-one core with a second job running beside it. It fails unless every task reports PASS.
-
 Simulation
 ^^^^^^^^^^
 
@@ -2418,21 +2434,22 @@ random statuses, the write engine answers within the progress bounds with
 5 to 45 % failed writes, software frees slots and pops the log at rates
 redrawn every 5,000 cycles, and the other log ports fill the log in some of
 those periods. Rings of 2 to 8 entries are set up after each reset, and
-resets come at random. At seed 1 there are 8,611 search and 11,554 encode
-statuses, 4,169 failed writes of which 2,030 were held, 2,968 lap wraps and
-46,501 cycles of a search status waiting on a full ring. The testbench fails
-if a failed write, a held status, a wrap or a full-ring wait is not
-reached. The run takes under a second.
+resets come at random. At seed 1 (``make formal``) there are 8,611 search
+and 11,554 encode statuses, 4,169 failed writes of which 2,030 were held,
+2,968 lap wraps and 46,501 cycles of a search status waiting on a full ring.
+The testbench fails if a failed write, a held status, a wrap or a full-ring
+wait is not reached. The run takes under a second.
 
 Planted faults
 ^^^^^^^^^^^^^^
 
-We applied each fault below to a copy of the RTL, with ``a_writer_tracked``
-removed from the copy of the checker so that it does not mask the group's
-own properties. Each group that the fault should break ran as a bounded
-check of 40 steps, and ``tb_job_stat`` ran at seed 1 with no limit on the
-number of errors. A bounded check stops at its first failing step, so the
-sby column lists the properties that fail there.
+Each fault below was applied by hand to a copy of the RTL, with
+``a_writer_tracked`` removed from the copy of the checker so that it does not
+mask the group's own properties. No script in the repository applies them.
+Each group that the fault should break ran as a bounded check of 40 steps,
+and ``tb_job_stat`` ran at seed 1 with no limit on the number of errors. A
+bounded check stops at its first failing step, so the sby column lists the
+properties that fail there.
 
 ===  ============  =====================================  ====================  ===========================
 id   file          fault                                  failed in sby         failed in simulation
@@ -2464,6 +2481,8 @@ K16  fth_dma_stat  a status is taken in any state         a_take_idle           
 K17  fth_dma_stat  the data beat is never dropped         a_data_once           the same and a_post_bound
 K18  fth_dma_stat  SSR_PROD advances at the take          a_post_once,          the same
                                                           a_slot_held
+K19  fth_csr_log   the holding register is rewritten at   none                  none
+                   every push
 K20  fth_csr_log   the log counts as full at 15 entries   a_hold_full           the same
 K21  fth_csr_log   a new failed status is logged from     a_status_logged       the same
                    the holding register
@@ -2472,11 +2491,10 @@ K22  fth_dma_stat  the search request is sent to the      a_logged_whole        
 ===  ============  =====================================  ====================  ===========================
 
 Every property fails on at least one fault. ``a_hold_kept`` fails only in
-simulation (K03), because no bounded check of K03 got past
-``a_held_blocks``. A fault that rewrites the holding register at every push
-(K19) fails nothing. It cannot change the register in this harness, because
+simulation (K03), because no bounded check of K03 gets past
+``a_held_blocks``. K19 fails nothing and is equivalent in this harness:
 while a status is held no status is taken, so the status offered to the log
-is the held one.
+is the held one, and rewriting the register with it changes nothing.
 
 Limits
 ^^^^^^
@@ -2508,12 +2526,11 @@ code. The status path proof above takes it from there to the producer index
 of ESR. The same properties run as SVA in Verilator on the whole encode
 path.
 
-The proof is split at the header port. One induction over both units, with
-a record of every held job in the checker, did not finish within 300
-seconds, and the fth_rm half with such records did not finish within 240
-seconds, so that half follows one watched job instead. Each half is proved
-with the other unit's outputs free. The headers seen by the fth_rm half
-follow rules that the header half proves.
+The proof is split at the header port, because an induction over both units
+with a record of every held job does not finish within the task limit. Each
+half is proved with the other unit's outputs free, and the fth_rm half
+follows one watched job instead of every held job. The headers seen by the
+fth_rm half follow rules that the header half proves.
 
 Harness
 ^^^^^^^
@@ -2522,13 +2539,12 @@ Harness
 shipped build, wired as in ``fth_top``. Nothing is resized. The job and
 payload ports, the mask port of fth_frz, coded-bit TREADY, status READY,
 ENC_ABORT and the cycle counter are free inputs. Two checkers are
-instantiated in the harness and read the units' registers by hierarchical
-name:
+instantiated in the harness and read the units by hierarchical name:
 
 - ``fth_enc_job_check`` follows the job table and the payload intake of
   fth_enc. It keeps a record of the TAG, failed read, legality (from the
-  legal set of ``standard.rst``, written apart from fth_enc), payload memory
-  error and abort of every held job, indexed by ring index.
+  legal set of the Standard sources document, written apart from fth_enc),
+  payload memory error and abort of every held job, indexed by ring index.
 - ``fth_enc_rm_check`` follows the header queue, the shape stage, the
   output queue, the drain and the status register of fth_rm. It counts
   headers and statuses modulo 16 and keeps the ring index, TAG and code of
@@ -2568,10 +2584,6 @@ stage of fth_enc is kept, because its done pulse completes a payload.
 
 Properties
 ^^^^^^^^^^
-
-Each property is written twice in its checker, as a clocked assertion of
-one boolean for sby under ``FORMAL``, and otherwise as a concurrent
-assertion with an implication and a message.
 
 =====================  ======  ================================================
 property               task    holds when
@@ -2639,20 +2651,17 @@ Depth and run time
 ^^^^^^^^^^^^^^^^^^
 
 The header and offer tasks are full proofs by k-induction (sby ``prove``
-mode) with depth 4, and both also close at depth 2. The cover task reaches five cases within 30
-steps: a frame dropped before its first beat (step 9), a JOB_OK header that
-ends JOB_ABORTED (step 10), an abort in mid-frame (step 10), a failed header
-whose status leaves while a frame streams (step 14), and both queues of
-fth_rm full (step 28). Covers of fth_enc are not written.
+mode) with depth 4, and both also close at depth 2. The cover task reaches
+five cases within 30 steps: a frame dropped before its first beat (step 9),
+a JOB_OK header that ends JOB_ABORTED (step 10), an abort in mid-frame (step
+10), a failed header whose status leaves while a frame streams (step 14), and
+both queues of fth_rm full (step 28). Covers of fth_enc are not written.
 
-``make formal`` runs the three tasks of ``dv/formal/enc.sby`` and then
-builds and runs ``tb_enc_job`` (target ``formal-enc``) before the other
-projects, each task with a limit of 300 seconds. It fails unless every task
-reports PASS and the testbench passes. On a machine shared with other jobs
-(load average about 20 on 8 cores), ``make formal-enc JOBS=2`` took 204
-seconds: 64 for the header task, 23 each for the offer and cover tasks,
-about 80 for the Verilator build and 8 for the run. The whole
-``make formal JOBS=2`` took 312 seconds under the same load.
+``make formal-enc`` runs the three tasks of ``dv/formal/enc.sby`` and then
+builds and runs ``tb_enc_job``. On a machine shared with other jobs (load
+average about 20 on 8 cores), ``make formal-enc JOBS=2`` took 204 seconds:
+64 for the header task, 23 each for the offer and cover tasks, about 80 for
+the Verilator build and 8 for the run.
 
 Simulation
 ^^^^^^^^^^
@@ -2677,11 +2686,13 @@ with the abort flag among 64,866 coded-bit beats.
 Planted faults
 ^^^^^^^^^^^^^^
 
-We applied each fault below to a copy of the RTL, with ``a_enc_tracked``
-and ``a_rm_tracked`` removed from the copy of the checkers, and ran the
-task that should catch it as a bounded check from reset (sby ``bmc`` mode).
-A bounded check stops at its first failing step, so the sby column lists
-the properties that fail there.
+Each fault below was applied by hand to a copy of the RTL, with
+``a_enc_tracked`` and ``a_rm_tracked`` removed from the copy of the
+checkers, and the task that should catch it ran as a bounded check from
+reset (sby ``bmc`` mode) of 16 steps (26 for E4) with a limit of 400
+seconds. No script in the repository applies them. A bounded check stops at
+its first failing step, so the sby column lists the properties that fail
+there.
 
 ===  ============  ====================================  ======  ==================  ====================
 id   file          fault                                 task    failed in sby       failed in simulation
@@ -2718,16 +2729,14 @@ R7   fth_rm_drain  a failed header's record is not       offer   a_rm_jobs_held 
                    popped from the output queue                  (step 9)
 ===  ============  ====================================  ======  ==================  ====================
 
-Each check was set to 16 steps (26 for E4) with a limit of 400 seconds on
-a loaded machine. The checks of E2, E3 and E4 reached step 14 within the
-limit and found nothing. Payload beats
-are held off for the 18 cycles of the payload RAM scrub after reset, so no
-legal job with a payload reaches its header within 14 steps, and E2, E3 and
-E4 need such a job. We ran the SVA testbench for those three faults, each
-with the tracking assertions removed and no limit on the number of errors.
-With ``a_enc_tracked`` kept, the bounded check stops at step 3 on E2 and E3,
-whose table entries differ from the checker's records as soon as such a job
-is taken.
+The checks of E2, E3 and E4 reach step 14 within the limit and find
+nothing. Payload beats are held off for the 18 cycles of the payload RAM
+scrub after reset, so no legal job with a payload reaches its header within
+14 steps, and E2, E3 and E4 need such a job. They were therefore run in the
+SVA testbench, each with the tracking assertions removed and no limit on the
+number of errors. With ``a_enc_tracked`` kept, the bounded check stops at
+step 3 on E2 and E3, whose table entries differ from the checker's records
+as soon as such a job is taken.
 
 R6 survives, and we keep it as a survivor by reasoning. The job that leaves
 the shape stage in the pulse cycle is pushed into the output queue in the
@@ -2777,8 +2786,8 @@ posts the status after the last write response. We check this with the same
 properties in three SymbiYosys harnesses and in a random Verilator testbench.
 
 Unlike the two proofs above, the SymbiYosys part is mostly a set of bounded
-checks. The free harness leaves every neighbour free and is checked to
-12 steps for the intake group and 14 for the others. That reaches the first
+checks. The free harness leaves every neighbour free and is checked to 12
+steps for the intake group and 16 for the others. That reaches the first
 records and dispatches of a batch but no complete legal batch. The batch
 harness takes one batch at a time, with one hypothesis and one engine, and
 is checked to 26 steps. That holds a complete legal batch decoded by an
@@ -2788,16 +2797,16 @@ hypotheses and two engines are therefore checked over whole batches only by
 the testbench. The exception is a_take_kept, which the take task proves for
 all time at the shipped size (see "Take proof" below).
 
-For the other properties we tried two ways to an unbounded result and
-neither decided. ``abc pdr``
-ran for up to 12 minutes on the intake and record groups of the free
-harness, and for 8 minutes on the complete group with one batch at a time,
-one engine and one table beat. Proving them by k-induction would need
-invariants that tie the slot, dispatch, record and summary pipelines and the
-stand-ins to the checker. We wrote such invariants only for a_take_kept, whose cone
-holds neither the record nor the summary pipeline. With ``bmc3`` alone the solver time grows by 1.4
-to 2 times per step, so the batch harness and the signal-correspondence
-pass below are what make 26 steps possible within the limit of a task.
+The other properties have no unbounded result. ``abc pdr`` does not decide
+the intake and record groups of the free harness within 12 minutes, nor the
+complete group with one batch, one engine and one table beat within 8.
+Proving them by k-induction would need invariants that tie the slot,
+dispatch, record and summary pipelines and the stand-ins to the checker,
+and such invariants exist only for a_take_kept, whose cone holds neither
+the record nor the summary pipeline. With ``bmc3`` alone the solver time
+grows by 1.4 to 2 times per step, so the batch harness and the
+signal-correspondence pass below are what make 26 steps possible within the
+limit of a task.
 
 Harness
 ^^^^^^^
@@ -2867,10 +2876,6 @@ from reset, so a pass of the check means what it would mean without it.
 
 Properties
 ^^^^^^^^^^
-
-Each property is written twice in the checker, as a clocked assertion of one
-boolean for sby under ``FORMAL`` and otherwise as a concurrent assertion with
-an implication and a message.
 
 ==================  ========  ==================================================
 property            group     holds when
@@ -3047,25 +3052,20 @@ An abort and a skip in the skip register stop the slot. By a_disp_ok the
 hypothesis had its CAND_OK, so a_ok_once leaves no LLR error event for it,
 and its ``sibling_found_r`` bit is clear, so no earlier detection drops it.
 The invariants and a_take_kept are inductive in one step, which sby runs as
-depth 2. Bitwuzla proves them in about a minute. Yices ran for 10 minutes
-without an answer on an earlier form of the task at this size, before the
-stand-in fix below, and it takes about 10 seconds at the search proof size
-with two engines.
+depth 2. Bitwuzla proves them in about a minute.
 
 The take_cover task runs the same harness and reaches a take at step 12 and
 a requeue at step 13, so the assumed rule still lets hypotheses run and come
-back. It first showed that the free harness at the shipped size allowed no
-candidate event at all, because the stand-in compared the index with
-MAX_CANDS cut to the six bits of CAND_W. The bound is now compared at
-CAND_CNT_W bits, which changes nothing at the proof sizes.
+back, and the fth_llr stand-in lets candidate events through at the shipped
+size.
 
 Depth and run time
 ^^^^^^^^^^^^^^^^^^
 
 The bounded tasks run ``bmc3`` after ``scorr``, the cover tasks run smtbmc
-with yices, and the take task runs smtbmc with bitwuzla. The CI run
-(``make formal-srch``) takes every task but the batch cover, which
-``make formal-srch-batch`` runs outside CI with a limit of 900 seconds.
+with yices, and the take task runs smtbmc with bitwuzla. ``make
+formal-srch`` runs every task but the batch cover, which ``make
+formal-srch-batch`` runs outside CI with a limit of 900 seconds.
 
 ===========  =======  ========================  =====  ========================  ========
 task         harness  groups                    depth  reaches (step)            time
@@ -3089,30 +3089,18 @@ take_cover   take     cover points              14     take 12, requeue 13      
 A bounded depth of N covers steps 0 to N-1 from reset. The batch row's
 steps are those of the batch cover, which runs the same harness under more
 rules. The take row's depth is that of the induction, and its proof holds
-for every step. The groups and cover tasks went from depth 14 to 16 with the result
-registers of ``fth_srch_rec``, because the first held result appears at step
-14. The batch harness has one engine and one hypothesis and never holds a
-result. In one run of ``make formal-srch`` at depth 16, beside other jobs,
-the groups task took 50 seconds and the cover task 28.
+for every step. The groups and cover tasks run to depth 16, because the
+first held result of ``fth_srch_rec`` appears at step 14. The batch harness
+has one engine and one hypothesis and never holds a result.
 
-The times of the CI tasks are the range over the five runs of
-``make formal-srch`` made by ``make formal-srch-faults`` in which every task
-passed (F1, F3, F7, F11, F12). They ran two at a time on a machine that
-other jobs loaded to about 15 on 8 cores, and the four tasks took 323 to
-399 seconds together, more than the five minutes we aim at. In one run of
-``make formal-srch`` alone under a load of 20 to 32 with the memory nearly
-full, the intake task hit its limit of 300 seconds and the check failed.
-Its AIGER export alone took 265 seconds of wall time for 62 seconds of
-processor time. In that run the groups task took 84 seconds, the batch task
-259, and the cover task stalled at step 10 and was stopped at its limit.
-Run again alone at a load of about 24, the intake task passed in 273
-seconds, close to its limit, and the cover task in 27. The search tasks
-therefore do not meet the five minutes on a heavily loaded machine, and
-the intake task can time out there. The tasks of the previous harness took about 140 seconds together
-at a load of 15. The batch cover took 342 seconds in one run of
-``make formal-srch-batch`` beside another solver. The take rows come from
-two later runs of ``make formal-srch`` at a load of about 20, in which the
-six CI tasks took 253 and 221 seconds together.
+The time column gives ranges over runs of ``make formal-srch`` and ``make
+formal-srch-faults`` beside other jobs, at loads of about 15 to 20 on 8
+cores. In two runs of ``make formal-srch`` at a load of about 20 the six CI
+tasks took 221 and 253 seconds together. The batch cover took 342 seconds in
+one run of ``make formal-srch-batch`` beside another solver. On a heavily loaded machine (load 20 to 32, memory nearly full) the
+intake task can reach its limit of 300 seconds and fail, mostly in its AIGER
+export, and it passed in 273 seconds at a load of about 24. ``make ci``
+gives every task 900 seconds.
 
 Simulation
 ^^^^^^^^^^
@@ -3140,13 +3128,14 @@ of an LLR error drop, a take in the cycle a detection is taken, a dispatch
 waiting in the drop cycle of a skip, a withdrawn dispatch and a skipped
 sibling.
 
-A drop of the very hypothesis that an engine takes could not be driven, and
+A drop of the very hypothesis that an engine takes cannot be driven, and
 the take task proves that it cannot occur (see "Take proof"). SRCH_ABORT
-stops dispatch from the next cycle, which is the one that starts its drops. A skip stops dispatch in the
-cycle of its drop and the cycle before. A hypothesis is ready only after
-its candidate's CAND_OK, after which fth_llr sends no other event for that
-candidate. A requeued hypothesis whose sibling has detected is dropped in
-the cycle it turns pending, before its program use makes it ready.
+stops dispatch from the next cycle, which is the one that starts its drops.
+A skip stops dispatch in the cycle of its drop and the cycle before. A
+hypothesis is ready only after its candidate's CAND_OK, after which fth_llr
+sends no other event for that candidate. A requeued hypothesis whose
+sibling has detected is dropped in the cycle it turns pending, before its
+program use makes it ready.
 
 A dispatch of a hypothesis that has stopped pending is a real case, because
 the pick is a cycle old. After a skip, the sibling that waited in the
@@ -3165,8 +3154,14 @@ come on a quarter of the batches, and host aborts, requeues (5 or 25 % of
 results), LLR and memory errors, write errors and compile errors come at
 rates redrawn every 5,000 cycles, with resets at random. The testbench fails
 if no accepted batch, abort, deadline, requeue, held result, flush or LLR
-error is seen,
-or if a batch still owes its status after the drain.
+error is seen, or if a batch still owes its status after the drain.
+
+``make formal-srch`` runs the testbench twice. At seed 1 the error log port
+takes every entry at once. At seed 2 ``+log_stall`` stalls it at random,
+which lets a LOG_ECC entry of ``fth_srch_accept`` wait for the log while
+later batches fail validation. ``a_log_held`` of ``fth_srch`` then checks
+that the waiting entry keeps the sequence number of its own batch. Seeds 4,
+6, 8 and 10 with the stall also pass, run outside the make target.
 
 At seed 1 the race cases give one take beside SRCH_ABORT, one beside an LLR
 error drop and one beside a detection, one dispatch waiting at a skip, 11
@@ -3175,21 +3170,19 @@ statuses, 3,026 of them of batches that took a slot, with 270 JOB_ABORTED
 and 396 JOB_DEADLINE. There are 3,871 dispatches, 4,085 records, 455 requeue
 results, 859 results stored in a result register, 739 flushes and 460 LLR
 or memory error events, across 5 resets, and no batch is left open for the
-drain. Every property holds, and seed 2 with the stalled error log passes
-as well (``make formal-srch``).
+drain. Every property holds in both runs.
 
 Planted faults
 ^^^^^^^^^^^^^^
 
 ``make formal-srch-faults`` applies each fault of
-``dv/formal/srch_faults.tsv`` to a copy of the tree and runs
-``make formal-srch`` there, so every fault meets the CI tasks and both
-testbench runs. The table gives the first failure of each in a run made
-before the two take tasks joined the target, and its F1 row gives the
-result of the take task (see below). A bounded task
-stops at its first failing step, and a testbench run at its first error, an
-RTL assertion where one fires before the checker. F11 to F14 were added to
-show that the three race properties catch a race once it can happen.
+``dv/formal/srch_faults.tsv`` to a copy of the tree and runs ``make
+formal-srch`` there, so every fault meets the CI tasks and both testbench
+runs. The table gives the first failure of each in the last run of every
+fault, with ``FORMAL_LIMIT=900`` for all but F1 and F6. A bounded task stops
+at its first failing step, and a testbench run at its first error, an RTL
+assertion where one fires before the checker. F11 to F14 show that the
+three race properties catch a race once it can happen.
 
 ===  ===============  ======================================  ===============================  ==================
 id   file             fault                                   bounded check                    simulation
@@ -3233,31 +3226,19 @@ F16  fth_srch_rec     a held result is lost a cycle after it  none              
                       is stored
 ===  ===============  ======================================  ===============================  ==================
 
-With the result registers of fth_srch_rec, the groups task went to depth 16,
-and we ran ``make formal-srch-faults`` again for every fault, with
-``FORMAL_LIMIT=900`` for all but F1 and F6, two or three faults at a time on
-a machine loaded to between 5 and 19. F11 and F12 now fail
-a_take_kept at step 15 of the groups task, where depth 14 missed them, and
-the other rows are unchanged. In the F1 run the batch task reached its
-300-second limit at step 24 without a failure, and its other tasks passed.
-F16 loses a held result, which no bounded property sees, and ``a_held_kept``
-of fth_srch_rec fires first in simulation. We did not run it without that
-assertion.
+In the F1 run the batch task reached its 300-second limit at step 24
+without a failure, and its other tasks passed.
 
-The edits of F1 to F10 were written anew from their descriptions for this
-run, so each may differ in detail from the fault of the first run. Against
-that run, the batch task now kills F2, F5 and F8, which no bounded check
-reached before, and the directed race cases kill F7. F3 fails no bounded
-property, because a requeued hypothesis that never pends again leaves its
-batch without a status, which only the drain of the testbench sees.
-``a_requeue_pending`` of fth_srch_slot fires first.
+F3 fails no bounded property, because a requeued hypothesis that never
+pends again leaves its batch without a status, which only the drain of the
+testbench sees. ``a_requeue_pending`` of fth_srch_slot fires first.
 
 F7 is caught by the detection cases that open the engines late. Run on past
 the first error (``+verilator+error+limit``), seed 1 also fails
 a_dispatch_pending, a_frame_kept, a_record_once and a_summary_once. The
 bounded tasks miss it, because a skip needs two sibling hypotheses and a
 detection, which the free harness reaches only after 14 steps and the batch
-harness never. At depth 16 the groups task still misses it.
+harness never. The groups task at depth 16 still misses it.
 
 F1 removes the mask that keeps a hypothesis taken by an engine out of the
 drops of the same cycle, and it is equivalent to the real slot. The take
@@ -3281,31 +3262,21 @@ cycle an abort drops it, and F14 adds F7, so a dropped hypothesis is
 offered as well. Both fail their race property at step 12 in the bounded
 tasks.
 
-We ran the take task by hand on copies with F1, F11, F12 and F13. F1 passes,
-and the other three fail its induction step at a_take_kept. An induction
-failure is no trace from reset, but with its base case deepened to 14
-steps the take task on the F13 copy fails a_take_kept at step 12.
+F16 loses a held result, which no bounded property sees, and ``a_held_kept``
+of fth_srch_rec fires first in simulation. It has not been run without that
+assertion.
 
-Findings
-^^^^^^^^
-
-With the error log port stalled at random, ``a_log_held`` of ``fth_srch``
-failed in ``tb_srch_job +log_stall`` at seed 2, after about 146,000 cycles,
-and seeds 4, 6, 8 and 10 failed the same way. A table memory error makes
-``fth_srch_accept`` offer a LOG_ECC entry, and while it waited for the log, a
-later batch that failed validation overwrote the sequence number of the
-waiting entry, so the log named the wrong batch. ``decide_fail`` waits only
-while the waiting entry's own kind of failure is pending, but ``log_seq_r``
-was loaded on every failed decision. It is now loaded only with the entry
-itself, and seeds 2, 4, 6, 8 and 10 pass with the stall. ``make formal`` runs
-the testbench at seed 1 with the entry taken at once and at seed 2 with the
-stall.
+The take task was also run by hand, outside the make target, on copies
+with F1, F11, F12 and F13. F1 passes, and the other three fail its induction
+step at a_take_kept. An induction failure is no trace from reset, but with
+its base case deepened to 14 steps the take task on the F13 copy fails
+a_take_kept at step 12.
 
 Equivalence of the partial-sum split
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When the stages of ``fth_pe_psum`` were moved into ``fth_pe_psum_stage``, we
-checked once, outside ``make``, that the module is unchanged at its ports.
+The stages of ``fth_pe_psum`` sit in ``fth_pe_psum_stage``. We checked once,
+outside ``make``, that this split left the module unchanged at its ports.
 Yosys read the module before the split (gold) and after it (gate) with
 ``read_slang -D SYNTHESIS`` and flattened both. Every name except the ports
 and the register outputs was hidden, and the instance name ``u_stage`` was
@@ -3325,57 +3296,77 @@ At list size 8 the cells are the 64 bits of ``o_beta`` and 6,344 register
 bits, which are every sum and pointer flop. The registers are matched by
 name, so the proof covers them bit for bit, the pointer reset included. A
 copy of the gate with an OR in place of the XOR of the Comb left 12 cells
-unproven at the proof size.
-
-eqy on the same pair at the proof size ran 13 minutes and left 37 of 409
-partitions unproven, so we did not rely on it. The failed partition we
-looked at takes a G sum of stage 0 as a free input in the gold, where the
-gate computes it from the registers.
+unproven at the proof size. The script of this check is not in the
+repository, so it is not repeated when ``fth_pe_psum`` changes.
 
 Mutants
 -------
 
-``make mutants`` applies each deliberate test bug of
-``dv/mutants/mutants.tsv`` to a copy of the tree and runs its unit test, and
-``make mutants-ci`` runs the rows of the units listed in
-``dv/mutants/ci_units.txt``.
+``dv/mutants/mutants.tsv`` holds the mutant table, one deliberate test bug
+per row, with its id, unit, kind (control or data), file, line, old text,
+new text, the test that must catch it and a waiver. ``make mutants`` applies
+each row to a copy of the tree and runs its test, and ``make mutants-ci``
+runs the rows of the units listed in ``dv/mutants/ci_units.txt``. That list
+holds all twelve units, so CI runs every row.
 
+Table rules
+~~~~~~~~~~~
 
-Two mutants of the fth_rm and fth_ras shares survived their unit tests on the
-first run. We settled one by an equivalence proof and the other with a new
-test case. The table holds two waivers, M02 and M24, because neither an eqy
-proof nor a test can settle them. Both are equivalent only in the context of
-the unit, not at the ports of the module they change, and eqy compares a
-module at its ports in every cycle.
+- ``dv/mutants/draw.py`` draws a unit's rows with ``shuf`` from the lines of
+  its files that hold an operator of its fixed list and are neither
+  comments, declarations nor assertion code. It takes half the rows of a
+  draw, rounded up, from control lines (lines that name a state, valid,
+  ready, count or similar signal) and the rest from data lines, and picks
+  the fault of each line as the first operator of a shuffled copy of the
+  list that the line holds. The seed is fixed (``fathom``), so a draw can
+  be repeated.
+- A unit's share joins the table and ``ci_units.txt`` when its own tests
+  first pass, and the share is committed before any of its rows runs.
+- A row leaves the table only if it does not build or its line is gone, and
+  a later draw only adds rows. When a line moves, the row keeps its text and
+  takes the new line number. M05 left when its line was removed and M14
+  when its line moved, and M32 and M26 were drawn in their place.
+- A row whose test does not fail is a survivor. It gets a new test or an
+  equivalence proof by eqy, and at most two rows are waived, each with its
+  reason in the table.
 
-We ran both rows in copies made by ``dv/mutants/run.sh``. Its builds hit the
-time limit on the loaded machine, so we finished the builds and ran the unit
-tests by hand in the same copies: ``make test-frz`` passes on M02 (seeds 1 and
-2) and ``make test-srch`` passes on M24 (seeds 1 and 2, ``dup_crc``
-included), so both mutants survive their tests.
+The table holds 30 rows over 12 units. Rounding up per unit gives 19
+control and 11 data rows.
 
-M02 lets the fth_frz_walk leave W_HEAD when either ``i_crc_ready`` or
-``advance`` is high, where the original needs both. Inside fth_frz both are
-always high in W_HEAD. A compile starts only while the walk is idle with an
-empty word FIFO, so ``advance`` holds. The CRC tables start with the mask and
-are ready about 44 cycles later, while the mask scan always takes 64 cycles,
-so ``i_crc_ready`` holds too. We ran eqy on ``fth_frz_walk`` with the
-original as gold and the mutant as gate, with the settings of the M30
-script. Partitioning the module took longer than our 40-minute limit on the
-shared machine, and the partition of ``state_r``, run alone, fails in the
-base case at step 3. A proof on the whole compiler would need an induction
-deeper than the 64-cycle scan, and we did not run one.
+Running
+~~~~~~~
 
-M24 loads the payload and CRC outputs of ``fth_srch_dil`` in every state
-except DIL_SHIFT. In the ``o_done`` cycle they still hold the value from before
-the last scan step, and one cycle later the final value. ``fth_srch_rec`` reads
-them only from the next cycle on, and starts no other deinterleave until its
-record is written, so records and detection inserts are unchanged. Its
-``o_data`` differs in the ``o_done`` cycle, while ``o_data_valid`` is low.
-We ran eqy on ``fth_srch_rec`` with the original as gold and the mutant as
-gate, with the settings of the M30 script. The whole run reached our
-15-minute limit with 179 of 1,313 partitions proved. The partition of
-``u_dil.o_payload``, run alone, fails in the base case at step 1.
+``dv/mutants/run.sh`` copies ``rtl``, ``dv`` and the Makefile into a folder
+per row, applies the row with ``apply.py``, which replaces the numbered line
+if it holds the old text, or else the one line of the file that does, and
+runs ``make build-<test>`` and ``make test-<test>`` in the
+copy, each with a time limit (``MUTANT_TIMEOUT``, 900 seconds in ``make
+mutants`` and 3,600 in ``make mutants-ci``). ``MUTANT_JOBS`` copies run at
+once. The first row of each test runs ahead of the others, so that later
+rows of that test find its unchanged objects in ccache. Each row ends as
+one of:
+
+==========  ============================================================
+result      meaning
+==========  ============================================================
+killed      the test fails
+proved      the test passes and the eqy script named by an
+            ``equivalent:`` waiver proves the copy equal to the original,
+            which is placed in ``gold/`` of the copy
+waived      the test passes and the row carries a ``waived:`` reason
+survived    the test passes with no waiver, or the eqy proof fails
+timeout     the build, test or proof reaches its limit
+nobuild     the copy does not build
+gone        the old text is not on the line
+==========  ============================================================
+
+The target passes only when every row is killed, proved or waived.
+
+Results
+~~~~~~~
+
+In the last whole ``make ci`` run (see "Run time in CI") ``make mutants-ci``
+ran all 30 rows: 27 killed, M30 proved equivalent, and M02 and M24 waived.
 
 M30 runs the bank loop of ``fth_rm_cw_store`` one pass past CW_BANKS. The
 extra pass reads claim and release bits out of range and writes state out of
@@ -3383,7 +3374,7 @@ range, and such a write is dropped. ``dv/mutants/eqy/m30_rm_cw_store.eqy``
 compares the original module (gold) with the mutated one (gate) in eqy, with
 no assumptions on the inputs, and sby proves every one of the 62 partitions
 by induction. The script uses the sby strategy because the sat strategy of
-eqy passed partitions whose registers differ, which sby reports as not
+eqy passes partitions whose registers differ, which sby reports as not
 equivalent.
 
 M31 stops ``fired_r`` from being set, so fth_ras can name a frame a second
@@ -3391,25 +3382,39 @@ time. That needs a frame that is still busy after ``i_restart_busy`` falls.
 fth_pe never does this, since its restart waits until every result has been
 taken, but the ports of fth_ras do not rule it out, and eqy finds the
 ``fired_r`` registers of the mutant not equivalent. The ``late_result`` case
-of ``make test-ras`` lets the engine model of engine 3 end its restart while
-the named frame's result is held by READY low for four watchdog limits, once
-for each frame, and checks that the frame is named once. The mutant gives a
-second pulse 36 cycles after the first and fails.
+of ``make test-ras`` kills it. It lets the engine model of engine 3 end its
+restart while the named frame's result is held by READY low for four
+watchdog limits, once for each frame, and checks that the frame is named
+once. The mutant gives a second pulse 36 cycles after the first.
 
-A waiver that begins with ``equivalent:`` names its eqy script, and
-``dv/mutants/run.sh`` runs that script in the mutant copy, with the original
-``rtl`` placed in ``gold/``. Such a row passes only when its unit test passes
-and eqy passes within the time limit. A failed, undecided or timed-out proof
-counts as a survivor.
+Waivers
+~~~~~~~
 
-We ran ``dv/mutants/run.sh`` on rows M27 to M31 alone:
+The two waivers are mutants that are equivalent only in the context of the
+unit, not at the ports of the module they change. eqy compares a module at
+its ports in every cycle, so it cannot prove them, and no test can reach the
+difference. Both survive their tests: ``make test-frz`` passes on M02 and
+``make test-srch`` on M24, each on seeds 1 and 2 (``dup_crc`` included), run
+by hand in the copies that ``run.sh`` made.
 
-=====  ====  ==========  ==================
-id     unit  test        result
-=====  ====  ==========  ==================
-M27    enc   test-enc    killed
-M28    enc   test-enc    killed
-M29    rm    test-rm     killed
-M30    rm    test-rm     proved equivalent
-M31    ras   test-ras    killed
-=====  ====  ==========  ==================
+M02 lets the fth_frz_walk leave W_HEAD when either ``i_crc_ready`` or
+``advance`` is high, where the original needs both. Inside fth_frz both are
+always high in W_HEAD. A compile starts only while the walk is idle with an
+empty word FIFO, so ``advance`` holds. The CRC tables start with the mask and
+are ready about 44 cycles later, while the mask scan always takes 64 cycles,
+so ``i_crc_ready`` holds too. eqy on ``fth_frz_walk``, with the original as
+gold and the mutant as gate and the settings of the M30 script, does not
+finish partitioning the module within 40 minutes, and the partition of
+``state_r``, run alone, fails in the base case at step 3. A proof on the
+whole compiler would need an induction deeper than the 64-cycle scan, and
+none has been run.
+
+M24 loads the payload and CRC outputs of ``fth_srch_dil`` in every state
+except DIL_SHIFT. In the ``o_done`` cycle they still hold the value from before
+the last scan step, and one cycle later the final value. ``fth_srch_rec`` reads
+them only from the next cycle on, and starts no other deinterleave until its
+record is written, so records and detection inserts are unchanged. Its
+``o_data`` differs in the ``o_done`` cycle, while ``o_data_valid`` is low.
+eqy on ``fth_srch_rec``, with the settings of the M30 script, reaches a
+15-minute limit with 179 of 1,313 partitions proved, and the partition of
+``u_dil.o_payload``, run alone, fails in the base case at step 1.
