@@ -18,17 +18,17 @@ Testbench
 The testbench (``dv/tb/top``) connects every port of ``fth_top`` by name and
 drives it from plain classes:
 
-- an APB driver with random idle cycles and random ``PPROT``;
+- an APB driver with random idle cycles and random ``PPROT``
 - an AXI4 memory model with sparse memory, random AR, AW and W ready, random
   read latency, read data interleaved across IDs, SLVERR and DECERR by
   address range, and checks on WLAST, the eight-read limit and responses that
-  wait too long for READY;
+  wait too long for READY
 - an LLR driver with random stalls, which sends each candidate as
   ``ceil(E / 16)`` beats with TUSER and the last TKEEP set as specified, and
-  puts noise in lane bits 7:6 and in unkept lanes;
-- a coded-bit sink with random TREADY;
+  puts noise in lane bits 7:6 and in unkept lanes
+- a coded-bit sink with random TREADY
 - a host that writes descriptors and candidate tables into memory, rings
-  doorbells over APB and polls the status ring by phase;
+  doorbells over APB and polls the status ring by phase
 - a scoreboard that matches each status to its job, reads the records and
   summary back and compares them with the model.
 
@@ -68,8 +68,8 @@ outcomes per hypothesis. A sibling of a detected hypothesis may be
 a deadline, host abort or write error can reach its batch. The observed
 records then fix the summary, the detection and error counts and the job code.
 
-The model takes these readings where the specification is silent, and none
-of them is confirmed by the specification yet:
+The model takes these readings where the specification is silent, and each
+stays open until the specification settles it:
 
 - Outcomes 5 to 9 count as error outcomes in the status entry.
 - Only ``HYP_DETECTED`` hypotheses enter the summary and the detection count.
@@ -385,15 +385,15 @@ changes the code:
 
 - every mother code size from 32 to 1,024 with each rate-matching mode that is
   legal there (puncturing is never legal at N = 32), with the first and last
-  (A, E) of each class and two drawn at random;
-- puncturing against shortening at K/E = 7/16, and E = N - 1, N and N + 1;
+  (A, E) of each class and two drawn at random
+- puncturing against shortening at K/E = 7/16, and E = N - 1, N and N + 1
 - the 9/8 rule of the mother code size with K/E on either side of 9/16, the
-  8K cap at K = 32/33, 64/65 and 128/129, and the n_max cap;
+  8K cap at K = 32/33, 64/65 and 128/129, and the n_max cap
 - the minimum-weight parity-check bit at E - K + 3 = 192 and 193 for every A
   from 12 to 19, and CRC6 with parity checks against CRC11 without them at
-  A = 19 and 20;
+  A = 19 and 20
 - the limits A = 12, A = 1,012, E = 8,192, and A = 359 or 360 with E = 1,087
-  or 1,088 where legal;
+  or 1,088 where legal
 - one vector at each of the 55 values of E where the clause and sionna-no-rt
   readings of the puncturing pre-freeze give different information sets for
   some legal A (the file header lists those vectors).
@@ -420,9 +420,9 @@ boundary, with random bits past A and random low address bits. It takes each
 status from the bus as it is written, so a failed status write is still seen,
 and it checks the statuses in job order:
 
-- slot, phase, ring index, job type, TAG and the job code;
+- slot, phase, ring index, job type, TAG and the job code
 - the search-only and reserved fields are zero (a reading of the
-  specification);
+  specification)
 - the cycle count is above zero, no longer than the time from the doorbell to
   the status write, and no shorter than the job's frame.
 
@@ -632,13 +632,14 @@ compiler's flop arrays, where the compile is tried again and the test checks
 that the count moved, that every hypothesis equals the model and that nothing
 is logged:
 
-- the failed hypothesis has HYP_MEM_ERROR, or HYP_PROG_ERROR for the program
-  store and compiler buffers, and is never reported as a detection. For the
-  frame memories it must be the hypothesis that ran in the flipped frame;
-- every other hypothesis equals the model, and the status carries
-  JOB_HYP_ERRORS;
-- one error log entry of kind ECC per failed hypothesis, naming its
-  hypothesis and batch sequence number, and the ERROR interrupt;
+- The failed hypothesis has HYP_MEM_ERROR, or HYP_PROG_ERROR for the
+  program store and compiler buffers, and is never reported as a detection.
+  For the frame memories it must be the hypothesis that ran in the flipped
+  frame.
+- Every other hypothesis equals the model, and the status carries
+  JOB_HYP_ERRORS.
+- One error log entry of kind ECC names each failed hypothesis and its batch
+  sequence number, and the ERROR interrupt is raised.
 - CNT_ECC_UNCORR grew, the counter of the memory kind grew by the same
   amount, and no other CNT_UNC counter moved.
 
@@ -800,8 +801,9 @@ Results
 ^^^^^^^
 
 Measured on seed 1 with ``make test-top_ras``. Seeds 2 and 3 give the same
-outcomes. The time to the posted error is the figure that each test checks
-against 2,000 cycles.
+outcomes, and their worst times to the posted error are 349 and 388 cycles.
+The time to the posted error is the figure that each test checks against
+2,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -823,7 +825,7 @@ against 2,000 cycles.
      - 20
      - only the hypothesis of the flipped frame failed
    * - bit memory, double flip
-     - 359
+     - 387
      - only the hypothesis of the flipped frame failed
    * - program store, double flip
      - 163
@@ -1042,9 +1044,9 @@ rate matching, so the baseline is a NumPy decoder of our own in
 
 - successive-cancellation list decoding with L = 8, bit by bit, in double
   precision, with the exact box-plus rule for F and ``ln(1 + exp(-x))``
-  metric updates;
+  metric updates
 - rate recovery that sums repeated positions, reads punctured positions as 0
-  and shortened positions as +1,000;
+  and shortened positions as +1,000
 - the CRC checked on every path of the final list against the same eight
   RNTIs, and the best-metric path that passes as the decision.
 
@@ -1611,12 +1613,12 @@ Every testbench is therefore built by its own rule and run by its own
 ``test-`` target, in build folders apart from the normal ones. The script:
 
 - adds ``--coverage-line --coverage-user`` and the exclusion configuration
-  to the Verilator command;
-- adds the cover point files to the ``tb_top`` and ``tb_engine`` builds;
+  to the Verilator command
+- adds the cover point files to the ``tb_top`` and ``tb_engine`` builds
 - places a wrapper in front of the binary that gives each run its own data
   file through ``+verilator+coverage+file+``, because one binary runs several
   seeds or several top-level groups and Verilator's default file is
-  ``coverage.dat`` in the working folder;
+  ``coverage.dat`` in the working folder
 - compiles the constructors at ``-O0`` (``OPT_SLOW``).
 
 Coverage puts tens of thousands of point registrations into the
@@ -1658,11 +1660,11 @@ as units of their own.
 
 The report is written to ``$(BUILD)/coverage/report``:
 
-- ``summary.txt`` holds the unit and module tables;
+- ``summary.txt`` holds the unit and module tables
 - ``annotate/`` holds every source with its counts, and an unhit line starts
-  with ``%000000``;
-- ``uncovered.txt`` lists the runs of unhit lines, largest first;
-- ``cover.txt`` holds the count of every cover point;
+  with ``%000000``
+- ``uncovered.txt`` lists the runs of unhit lines, largest first
+- ``cover.txt`` holds the count of every cover point
 - ``exclusions.txt`` lists every excluded range with its reason.
 
 Exclusions
@@ -1681,19 +1683,19 @@ every testbench, because their own rules do not see it.
 The file excludes:
 
 - the simulation models of the macros in ``rtl/mem/sim``, which synthesis
-  replaces by the platform macros;
+  replaces by the platform macros
 - every ``ifndef SYNTHESIS`` block, which holds assertions, their
-  bookkeeping and the bit-flip backdoors;
+  bookkeeping and the bit-flip backdoors
 - two saturation functions of ``fth_pkg`` that no RTL module calls and only
-  the model uses;
+  the model uses
 - twenty functions that are evaluated at elaboration only, for a localparam
-  or a generate condition;
+  or a generate condition
 - the default arm of thirteen state machines whose enumeration has an arm
-  for every state;
+  for every state
 - the test of TLAST on a good first beat in ``fth_llr_ingest`` (lines 297
   to 302), which no legal stream reaches, because the smallest candidate
   (AL 1, E = 108) has 7 beats and a batch with an aggregation level code
-  above 4 is illegal;
+  above 4 is illegal
 - every if or case arm whose statement is a ``return``.
 
 The last entry works around Verilator 5.052, which never counts the point of
