@@ -10,7 +10,7 @@ Both are written from the Fathom-SCL interface specification and the decoder
 arithmetic of the Fathom-SCL design notes, without reading the RTL. Expected
 values come from the model, whose code tables are generated from py3gpp. A
 quoted section title in the test tables below is one of the interface
-specification, and a row number is one of the Design review.
+specification, and a row (row 6, row B2) is one of the Design review.
 
 Testbench
 ~~~~~~~~~
@@ -44,6 +44,33 @@ with random data before its batch. The scoreboard counts every write, so a
 missing, repeated or stray record, summary beat or write to the buffer of an
 illegal batch fails. It also checks that the status address handshake comes
 after the last B response of the batch.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model in ``dv/model`` is three packages of plain classes:
+
+- ``fth_model_pkg`` builds the code of a job (``fth_code``): mother code
+  size, rate-matching mode, frozen and pre-frozen sets, parity-check
+  positions, the DCI input interleaver and the coded-bit interleaver. It
+  also encodes and rate matches (``fth_encoder``).
+- ``fth_model_dec_pkg`` holds the bit-exact decoder (``fth_dec_model``). It
+  recovers the rate, walks the code tree into the engine's instruction list
+  and CRC table (``fth_dec_walk``), runs F, G, Comb and the leaf rules with
+  the widths and saturation of ``fth_pkg``, checks the distributed CRC per
+  path and makes the final choice.
+- ``fth_model_srch_pkg`` models the search path, as below.
+
+The reliability sequence, the sub-block interleaver pattern, the DCI input
+interleaver and the CRC generators come from ``fth_tables_pkg``, which
+``gen_tables.py`` writes from py3gpp 0.6.0 (``make vectors``). The RTL reads
+the same package and the same widths in ``fth_pkg``, so an error in either
+would be common to the model and the design. The vectors in
+``dv/tests/cases``, made by ``gen_vectors.py`` from py3gpp and sionna-no-rt,
+check the model's code construction and encoder apart from those tables
+(``make test-vectors`` and ``make test-model``). Parity-check bits and the
+24-ones DCI CRC prefix are in neither library, so they follow TS 38.212 as
+the Standard sources document cites it and have no independent check.
 
 Search model
 ~~~~~~~~~~~~
@@ -2067,25 +2094,25 @@ a clocked assertion of one boolean expression, which is the form that the
 formal front end accepts. Otherwise it is a concurrent assertion with an
 implication and a message.
 
-=============================  ======================  ================================  ==============================
-proof                          sby project, tasks      mode and depth                    SVA testbench
-=============================  ======================  ================================  ==============================
-pointer safety, unit harness   ``ptr.sby``: owner,     prove, depth 4; cover, depth 16   ``tb_pe_ptr``
+=============================  ======================  ==============================  ==============================
+proof                          sby project, tasks      mode and depth                  SVA testbench
+=============================  ======================  ==============================  ==============================
+pointer safety, unit harness   ``ptr.sby``: owner,     prove 4, cover 16               ``tb_pe_ptr``
                                free, read, count,
                                cover
-pointer safety, frame slice    ``frame.sby``: owner,   prove, depth 4; cover, depth 16   ``make test-engine_proof``
+pointer safety, frame slice    ``frame.sby``: owner,   prove 4, cover 16               ``make test-engine_proof``
                                free, read, count,
                                cover
-status path job accounting     ``job.sby``: once,      prove, depth 4 (progress 24);     ``tb_job_stat``
-                               slot, log, progress,    cover, depth 40
+status path job accounting     ``job.sby``: once,      prove 4 (progress 24),          ``tb_job_stat``
+                               slot, log, progress,    cover 40
                                cover
-encode job accounting          ``enc.sby``: header,    prove, depth 4; cover, depth 30   ``tb_enc_job``
+encode job accounting          ``enc.sby``: header,    prove 4, cover 30               ``tb_enc_job``
                                offer, cover
-search job accounting          ``srch.sby``: intake,   bmc 12, 16, 26; take prove,       ``tb_srch_job``, seeds 1 and 2
-                               groups, batch, cover,   depth 2; covers 16, 32 and 14
+search job accounting          ``srch.sby``: intake,   bmc 12, 16 and 26, prove 2,     ``tb_srch_job``, seeds 1 and 2
+                               groups, batch, cover,   cover 16, 32 and 14
                                batch_cover, take,
                                take_cover
-=============================  ======================  ================================  ==============================
+=============================  ======================  ==============================  ==============================
 
 The encode project runs first (``make formal-enc``), then the search project
 (``make formal-srch``, without ``batch_cover``, which ``make
