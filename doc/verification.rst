@@ -1812,11 +1812,12 @@ Uncovered code
 ~~~~~~~~~~~~~~
 
 The 12 branch points that the last run missed are the input for new tests.
-The report lists whole blocks only, so the single arms below were read from
-the annotated sources of the whole run before it, less the points that the
+The list below is that of an earlier whole run, less the points that the
 cases added since are known to reach (``first_beat`` of ``make test-llr``,
 ``odd_e`` of ``make test-frz`` and ``orphan_leaf`` of ``make test-engine``).
-The list has not been checked against the annotated sources of the last run.
+The report lists whole blocks only, so its single arms were carried over by
+reading the RTL changes. The list has not been checked against the
+annotated sources of the last run.
 
 - ``fth_frz.sv`` line 291: a mask short enough to end the compile without
   a walk (``mask_short``).
@@ -1836,7 +1837,7 @@ The cases added for the points that earlier runs missed are:
   and 16, a first beat with a lane unkept and no TLAST, and beats ahead of
   ``P`` while no batch is queued (``fth_llr_ingest.sv`` lines 304 to 311
   and the else arm of the head check at line 247). ``llr_first_beat`` of
-  ``make test-top_main`` reaches the same lines at the top level.
+  ``make test-top_main`` reaches lines 304 to 311 at the top level.
 - ``odd_e`` of ``make test-frz`` compiles three shortened codes whose E is
   not a multiple of N / 32, which reach the one-bit rate-1 leaf at stage 0
   of ``fth_frz_walk.sv`` (lines 146 to 148). It also checks that the
@@ -3126,10 +3127,11 @@ The time column gives ranges over runs of ``make formal-srch`` and ``make
 formal-srch-faults`` beside other jobs, at loads of about 15 to 20 on 8
 cores. In two runs of ``make formal-srch`` at a load of about 20 the six CI
 tasks took 221 and 253 seconds together. The batch cover took 342 seconds in
-one run of ``make formal-srch-batch`` beside another solver. On a heavily loaded machine (load 20 to 32, memory nearly full) the
-intake task can reach its limit of 300 seconds and fail, mostly in its AIGER
-export, and it passed in 273 seconds at a load of about 24. ``make ci``
-gives every task 900 seconds.
+one run of ``make formal-srch-batch`` beside another solver. On a heavily
+loaded machine (load 20 to 32, memory nearly full) the intake task can
+reach its limit of 300 seconds and fail, mostly in its AIGER export, and it
+has passed in 273 seconds at a load of about 24. ``make ci`` gives every
+task 900 seconds.
 
 Simulation
 ^^^^^^^^^^
@@ -3347,8 +3349,8 @@ Table rules
   draw, rounded up, from control lines (lines that name a state, valid,
   ready, count or similar signal) and the rest from data lines, and picks
   the fault of each line as the first operator of a shuffled copy of the
-  list that the line holds. The seed is fixed (``fathom``), so a draw can
-  be repeated.
+  list that the line holds. The seed is fixed (``fathom``), so a draw on
+  the same sources gives the same rows.
 - A unit's share joins the table and ``ci_units.txt`` when its own tests
   first pass, and the share is committed before any of its rows runs.
 - A row leaves the table only if it does not build or its line is gone, and
@@ -3359,21 +3361,22 @@ Table rules
   equivalence proof by eqy, and at most two rows are waived, each with its
   reason in the table.
 
-The table holds 30 rows over 12 units. Rounding up per unit gives 19
-control and 11 data rows.
+The table holds 30 rows over 12 units. Each draw rounds its control share
+up, so 19 rows are control and 11 are data.
 
 Running
 ~~~~~~~
 
 ``dv/mutants/run.sh`` copies ``rtl``, ``dv`` and the Makefile into a folder
-per row, applies the row with ``apply.py``, which replaces the numbered line
-if it holds the old text, or else the one line of the file that does, and
-runs ``make build-<test>`` and ``make test-<test>`` in the
-copy, each with a time limit (``MUTANT_TIMEOUT``, 900 seconds in ``make
-mutants`` and 3,600 in ``make mutants-ci``). ``MUTANT_JOBS`` copies run at
-once. The first row of each test runs ahead of the others, so that later
-rows of that test find its unchanged objects in ccache. Each row ends as
-one of:
+per row and applies the row with ``apply.py``, which replaces the numbered
+line if it holds the old text, or else the one line of the file that does.
+It then runs ``make build-<test>`` and ``make test-<test>`` in the copy, each
+with a time limit (``MUTANT_TIMEOUT``, 900 seconds in ``make mutants`` and
+3,600 in ``make mutants-ci``). ``MUTANT_JOBS`` copies run at once, 4 in
+``make mutants``. In ``make mutants-ci`` one copy runs for every four
+``JOBS`` from eight up, and otherwise one. The first row of each test runs
+ahead of the others, so that later rows of that test find its unchanged
+objects in ccache. Each row ends as one of:
 
 ==========  ============================================================
 result      meaning
