@@ -919,8 +919,8 @@ Running
 
 ``make test-top_ras`` runs the eleven tests in one ``tb_top`` run. The
 plusarg ``+RAS_ROUNDS`` sets the soak length (16 by default). The whole group
-runs about 320,000 cycles on seed 1, of which ``ras_close_walk`` takes about
-63,000.
+runs about 320,000 cycles on seed 1 (161 seconds of wall time on a loaded
+machine), of which ``ras_close_walk`` takes about 63,000.
 
 Unit testbenches
 ----------------
@@ -1303,10 +1303,12 @@ Running
 harness and runs the three studies in the environment of ``make vectors``.
 The block error rate study keeps to two processes, the harness and the
 baseline, and the metric and false-alarm studies run two harness processes
-(``--processes``). The whole run takes about 110 minutes on a machine
-shared with other jobs, of which the metric and false-alarm studies take about
-60. ``ACCURACY_ARGS`` passes options to ``accuracy.py``: ``--frames`` per
-Es/N0 point, ``--hypotheses`` per level, ``--metric-frames`` per level,
+(``--processes``). The run of the figures above took 108 minutes on a
+machine shared with other jobs, 61 for the metric and false-alarm studies
+and 46 for the block error rate study.
+
+``ACCURACY_ARGS`` passes options to ``accuracy.py``: ``--frames`` per Es/N0
+point, ``--hypotheses`` per level, ``--metric-frames`` per level,
 ``--processes``, ``--seed``, ``--scale``, ``--grid`` (Es/N0 points per code
 point as JSON), ``--codes``, ``--cross-check``, ``--halving`` (thresholds
 whose gap to report when the false-alarm study is skipped), ``--skip-bler``,
