@@ -6,9 +6,11 @@ Verification plan
 
 The block is checked at the top level by a class-based SystemVerilog
 testbench around ``fth_top`` and by one transaction-level reference model.
-Both are written from ``interface.rst`` and the decoder arithmetic in
-``design.rst``, without reading the RTL. Expected values come from the model,
-whose code tables are generated from py3gpp.
+Both are written from the Fathom-SCL interface specification and the decoder
+arithmetic of the Fathom-SCL design notes, without reading the RTL. Expected
+values come from the model, whose code tables are generated from py3gpp. A
+quoted section title in the test tables below is one of the interface
+specification, and a row (row 6, row B2) is one of the Design review.
 
 Testbench
 ~~~~~~~~~
@@ -16,17 +18,17 @@ Testbench
 The testbench (``dv/tb/top``) connects every port of ``fth_top`` by name and
 drives it from plain classes:
 
-- an APB driver with random idle cycles and random ``PPROT``;
+- an APB driver with random idle cycles and random ``PPROT``
 - an AXI4 memory model with sparse memory, random AR, AW and W ready, random
   read latency, read data interleaved across IDs, SLVERR and DECERR by
   address range, and checks on WLAST, the eight-read limit and responses that
-  wait too long for READY;
+  wait too long for READY
 - an LLR driver with random stalls, which sends each candidate as
   ``ceil(E / 16)`` beats with TUSER and the last TKEEP set as specified, and
-  puts noise in lane bits 7:6 and in unkept lanes;
-- a coded-bit sink with random TREADY;
+  puts noise in lane bits 7:6 and in unkept lanes
+- a coded-bit sink with random TREADY
 - a host that writes descriptors and candidate tables into memory, rings
-  doorbells over APB and polls the status ring by phase;
+  doorbells over APB and polls the status ring by phase
 - a scoreboard that matches each status to its job, reads the records and
   summary back and compares them with the model.
 
@@ -42,6 +44,33 @@ with random data before its batch. The scoreboard counts every write, so a
 missing, repeated or stray record, summary beat or write to the buffer of an
 illegal batch fails. It also checks that the status address handshake comes
 after the last B response of the batch.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model in ``dv/model`` is three packages of plain classes:
+
+- ``fth_model_pkg`` builds the code of a job (``fth_code``): mother code
+  size, rate-matching mode, frozen and pre-frozen sets, parity-check
+  positions, the DCI input interleaver and the coded-bit interleaver. It
+  also encodes and rate matches (``fth_encoder``).
+- ``fth_model_dec_pkg`` holds the bit-exact decoder (``fth_dec_model``). It
+  recovers the rate, walks the code tree into the engine's instruction list
+  and CRC table (``fth_dec_walk``), runs F, G, Comb and the leaf rules with
+  the widths and saturation of ``fth_pkg``, checks the distributed CRC per
+  path and makes the final choice.
+- ``fth_model_srch_pkg`` models the search path, as below.
+
+The reliability sequence, the sub-block interleaver pattern, the DCI input
+interleaver and the CRC generators come from ``fth_tables_pkg``, which
+``gen_tables.py`` writes from py3gpp 0.6.0 (``make vectors``). The RTL reads
+the same package and the same widths in ``fth_pkg``, so an error in either
+would be common to the model and the design. The vectors in
+``dv/tests/cases``, made by ``gen_vectors.py`` from py3gpp and sionna-no-rt,
+check the model's code construction and encoder apart from those tables
+(``make test-vectors`` and ``make test-model``). Parity-check bits and the
+24-ones DCI CRC prefix are in neither library, so they follow TS 38.212 as
+the Standard sources document cites it and have no independent check.
 
 Search model
 ~~~~~~~~~~~~
@@ -67,7 +96,7 @@ a deadline, host abort or write error can reach its batch. The observed
 records then fix the summary, the detection and error counts and the job code.
 
 The model takes these readings where the specification is silent, and each
-is open with the specification owner:
+stays open until the specification settles it:
 
 - Outcomes 5 to 9 count as error outcomes in the status entry.
 - Only ``HYP_DETECTED`` hypotheses enter the summary and the detection count.
@@ -84,7 +113,23 @@ Tests
 Each test starts from a reset and is selected with ``+TEST`` (a comma list,
 or ``all``). A test prints its counts, and the run ends with
 ``tb_top: N passed, M failed``. ``tb_srch_model`` checks the model alone on
-hand-made descriptors, beats and decode results.
+hand-made descriptors, beats and decode results. The top-level tests run in
+groups of one ``tb_top`` build:
+
+=======================  ==========================================================
+make target              tests
+=======================  ==========================================================
+``make test-top_main``   selfcheck, al_levels, dci_sizes, random, overlap, illegal,
+                         decerr, late_llrs, llr_errors, abort, ingest_rate,
+                         ingest_levels, throughput, llr_first_beat
+``make test-top_reset``  reset
+``make test-top_perf``   perf_engine_bound, perf_mixed, perf_latency, perf_supply
+``make test-top_load``   perf_load_contention
+``make test-top_enc``    the encoder tests of "Encoder path"
+``make test-top_ras``    the recovery tests of "Recovery tests"
+=======================  ==========================================================
+
+Every group is in ``make test`` and in the coverage run of CI, on seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -99,8 +144,8 @@ hand-made descriptors, beats and decode results.
        values, expansion order, record layout, ranking with ties and
        duplicates, status fields, each ingest rule, malformed first beats,
        one noiseless decode.
-     - ``interface.rst`` memory formats, legality, LLR ingest
-     - passes, 95 checks
+     - "Memory formats", "Search batch legality", "LLR ingest"
+     - passes, 95 checks (``make test-srch_model``)
    * - ``selfcheck``
      - APB driver, memory model, LLR driver and coded-bit sink against
        loopback partners, including read interleaving and error responses,
@@ -111,76 +156,75 @@ hand-made descriptors, beats and decode results.
      - One batch with a candidate at each aggregation level and two sizes,
        noiseless. Every record, summary and status equals the model's.
      - search path end to end
-     - passes on seed 1 (``make test-top_main``)
+     - passes
    * - ``dci_sizes``
      - 33 batches that carry every payload size from 12 to 140, each
        candidate also trying a neighbouring size.
      - search path end to end
-     - passes on seed 1 (``make test-top_main``)
+     - passes
    * - ``random``
      - Random batches of up to 64 hypotheses, 4 sizes and 8 RNTIs with
        random masks, CAND_ET and thresholds, with noise, random stall and
        backpressure.
      - search path, early termination, thresholds
-     - passes on seed 1 (``make test-top_main``)
+     - passes
    * - ``overlap``
      - Two open batches of 64 and 32 hypotheses streamed back to back, then
        again with a 3,000-cycle deadline on the older one.
-     - design review 6
-     - passes on seed 1 (``make test-top_main``)
+     - row 6
+     - passes
    * - ``illegal``
      - One illegal batch per rule, plus CAND_COUNT 0 and a misaligned
        RESULT_ADDR, each streamed and followed by a good batch. No record is
        written and CNT_LLR_DROP equals the beats sent.
-     - design review 2, legality
-     - passes on seed 1 (``make test-top_main``)
+     - row 2, legality
+     - passes
    * - ``decerr``
      - A candidate-table DECERR and a descriptor SLVERR, each streamed and
        followed by a good batch.
-     - design review 2, errors
-     - passes on seed 1 (``make test-top_main``)
+     - row 2, errors
+     - passes
    * - ``late_llrs``
      - Batches 4 to 7 fail, batch 8 with the same candidates is queued, and
        the stale LLRs of 4 to 7 arrive before batch 8's. They are all
        dropped and batch 8 equals the model.
-     - design review B2
-     - passes on seed 1 (``make test-top_main``)
+     - row B2
+     - passes
    * - ``llr_errors``
      - One batch with a short, a long, a wrong-TKEEP, a repeated, an
        out-of-range and a missing candidate, ended by the next batch's beats.
        Their hypotheses are ``HYP_LLR_ERROR`` and CNT_LLR_ERR counts them.
-     - ``interface.rst`` LLR ingest
-     - passes on seed 1 (``make test-top_main``)
+     - "LLR ingest"
+     - passes
    * - ``llr_first_beat``
      - Malformed first beats. The smallest legal candidate is AL 1 in seven
        beats, so a one-beat candidate is always malformed. Batch X streams
-       one-beat candidates at AL 1, 2 and 16 (last TKEEP right, one lane, all lanes), a first beat with
-       lanes unkept followed by the rest of its candidate, a short first
-       beat cut by the next index, a one-beat repeat of a good candidate, a
-       one-beat first copy followed by a good copy, and one-beat and short
-       out-of-range candidates, between good candidates of AL 1 to 4. X
-       ends on a one-beat candidate and must complete with no later beat.
-       Y and Z are bound first and sent at full rate, Y ending and Z
-       starting on a one-beat candidate. Records and statuses are checked
-       against the model, and CNT_LLR_ERR, CNT_LLR_DROP, IRQ_STATUS.ERROR
-       and the LLR entries of the error log against the model's counts.
-       Every good candidate, AL 1 ones included, is detected, and a batch
-       after them is ``JOB_OK``.
-     - ``interface.rst`` LLR ingest
-     - passes on seed 1 (``make test-top_main``) with 10 LLR errors and 49
-       dropped beats in X and 3 errors in Y and Z, and alone on seeds 2 to 8
+       one-beat candidates at AL 1, 2 and 16 (last TKEEP right, one lane,
+       all lanes), a first beat with lanes unkept followed by the rest of its
+       candidate, a short first beat cut by the next index, a one-beat repeat
+       of a good candidate, a one-beat first copy followed by a good copy,
+       and one-beat and short out-of-range candidates, between good
+       candidates of AL 1 to 4. X ends on a one-beat candidate and must
+       complete with no later beat. Y and Z are bound first and sent at full
+       rate, Y ending and Z starting on a one-beat candidate. Records and
+       statuses are checked against the model, and CNT_LLR_ERR,
+       CNT_LLR_DROP, IRQ_STATUS.ERROR and the LLR entries of the error log
+       against the model's counts. Every good candidate, AL 1 ones included,
+       is detected, and a batch after them is ``JOB_OK``.
+     - "LLR ingest"
+     - passes with 10 LLR errors and 49 dropped beats in X and 3 errors in
+       Y and Z, and alone on seeds 2 to 8
    * - ``abort``
      - SRCH_ABORT while a 64-hypothesis batch decodes, then a good batch.
      - abort under load
-     - passes on seed 1 (``make test-top_main``)
+     - passes
    * - ``ingest_rate``
      - Two batches of 32 candidates at each of AL 1, 2, 4, 8 and 16 at full
        rate while the engines load from the bank being filled. Both batches
        of a level are bound before their beats are sent. Each batch's beats
-       must be taken at 95% of cycles or better.
-     - design review 13
-     - passes on seed 1, 99 % or 100 % of cycles in every batch
-       (``make test-top_main``)
+       must be taken at 95 % of cycles or better.
+     - row 13
+     - passes, 100 % of cycles in both batches at every level
    * - ``ingest_levels``
      - Eight batches whose levels fall and rise within the batch: 16, 1,
        16, 2, 8, 1 repeated, AL 16 and seven AL 1 repeated, 1 up to 16 and
@@ -189,40 +233,38 @@ hand-made descriptors, beats and decode results.
        rate while engines load from the bank being filled. After its first
        beat a batch must take a beat in every cycle, and each gap is
        reported with the candidate it falls in and the one before it.
-     - ``interface.rst`` LLR ingest, design review C2
-     - passes on seed 1, 1.000 beats per cycle and no gap in every batch
-       (``make test-top_main``). On the RTL before the sub-banks it failed
-       in every batch, 0.825 to 0.932 beats per cycle.
+     - "LLR ingest", row C2
+     - passes, 1.000 beats per cycle and no gap in every batch
    * - ``reset``
      - Reset during a running batch, an ID read in the first cycle after
        reset, SCRUB_BUSY, a doorbell during the scrub, no descriptor fetch or
        LLR beat before the scrub ends, then a correct batch.
-     - design review 5, reset
-     - passes on seed 1 (``make test-top_reset``)
+     - row 5, reset
+     - passes
    * - ``throughput``
      - 64 hypotheses of A = 140 at AL 8 and 16 (N = 512) must finish within
        16,000 cycles of the last LLR. The latency of one such code from its
        last LLR to its record write is reported.
-     - throughput target, design review 8
-     - passes on seed 1 (``make test-top_main``)
+     - throughput target, row 8
+     - passes, 4,791 cycles
    * - ``perf_engine_bound``
      - 64 hypotheses of A = 140 whose LLRs have all landed before the first
        dispatch (engines disabled until then), within 16,000 cycles of the
        last LLR. The loaded latency on a second frame is reported.
-     - throughput target, design review 8
-     - passes on seed 1 (``make test-top_perf``)
+     - throughput target, row 8
+     - passes, 9,513 cycles
    * - ``perf_mixed``
      - The worst mixed batch: four sizes over AL 1 to 16, 16 programs from a
        cold program store, 64 hypotheses, noiseless, within 16,000 cycles of
        the last LLR.
      - throughput target, compile time
-     - passes on seed 1 (``make test-top_perf``)
+     - passes, 7,294 cycles
    * - ``perf_latency``
      - Dispatch to result of A = 140 at AL 8 and 16 on an idle engine,
        measured from the engine handshakes through probes that never drive,
        at most 900 cycles.
      - latency target
-     - passes on seed 1 (``make test-top_perf``)
+     - passes, 876 cycles at each level
    * - ``perf_load_contention``
      - Four idle engines take the first four hypotheses of one batch, A =
        140 at AL 8 and 16 on four candidates of one bank, without early
@@ -235,94 +277,31 @@ hand-made descriptors, beats and decode results.
        must be at most 900 cycles. Beside it the test prints the cycles from
        dispatch to the address handshake of the hypothesis's record write,
        with no limit of its own.
-     - latency target, design review C1
-     - passes on seed 1, 876 cycles for all four landed, 880 to 882
-       streaming and 878 to 879 with the program compiled (``make
-       test-top_load``). Before the older frame was given the macros first
-       it gave 876, 932 to 1,034 and 958 to 959, before the result registers
-       of fth_srch_rec 876 to 961, up to 1,052 and up to 959, and on the RTL
-       before the sub-banks 972 to 1,057, 1,039 to 1,145 and 961 to 973.
+     - latency target, row C1
+     - passes, 876 cycles for all four landed, 880 to 882 streaming and 878
+       to 879 with the program compiled
    * - ``perf_supply``
      - Instruction-supply stall cycles of the engine-bound run, counted from
        the program queues of the frames through probes.
-     - design review 9
-     - passes on seed 1 (``make test-top_perf``)
+     - row 9
+     - passes, 7.9 % of frame cycles
 
-The throughput test measured 4,510 cycles from the last LLR until the 64
-hypotheses finished (4,839 before the LLR banks were split into halves), and
-915 cycles from the last LLR to the record write of one worst code (947
-before the sub-banks).
-
-The ``perf`` tests give 9,220 cycles from the last LLR to the last record in
-the engine-bound case (a second frame takes up to 1,326 cycles from dispatch
-to result), 7,476 cycles for the mixed batch with a cold store, 876 cycles
-from dispatch to result for A = 140 at AL 8 and at AL 16 through the top
-level, and 2,150 instruction-supply stall cycles in 61,635 frame cycles
-(3.5 %). These are the figures of the coverage build of the sub-bank RTL.
-Before the sub-banks the same tests gave 4,701, 9,402, 7,388 and 879
-cycles and 3.6 %, so the mixed batch is 88 cycles slower and the rest are
-faster. The 88 cycles come from the way the last decodes pack onto the
-engine frames, not from fth_llr (Fathom-SCL design notes, "Mixed batch at
-the top level").
-
-With four loads from one bank, dispatch to result misses 900 cycles in
-every run of ``perf_load_contention``, on the RTL before the sub-banks and
-after them. Before them, when the four loads started together after every
-LLR had landed, the frames took their first instruction 166 cycles after
-dispatch (73 for a lone load in ``perf_latency``), and the results came
-972, 1,000, 1,028 and 1,057 cycles after dispatch.
-
-With the sub-banks every frame takes its first instruction 70 to 75 cycles
-after dispatch in all three runs, as a lone load does, so the loads no
-longer explain the excess. In the landed run the results still come 876,
-904, 933 and 961 cycles after dispatch, about 28 cycles apart in dispatch
-order, with no instruction-supply stall. While the bank fills, with the
-program compiled during the batch, the four take 961 to 1,052 cycles, and
-with the program compiled beforehand, each dispatched about 9 cycles after
-its candidate ends, they take up to 959. The landed excess came from the result path of
-fth_srch, which took one result at a time and only between records. With a
-result register per engine in fth_srch_rec the four landed results all come
-876 cycles after dispatch. While the bank fills the case still fails, with
-932 to 1,034 cycles when the program is compiled during the batch and 958 to
-959 when it is compiled beforehand. In the second run the four end within
-one cycle of each other, so the result path does not explain that excess.
-It came from the younger frames that joined each engine while the first
-four decoded (Fathom-SCL design notes, "Older frame first"). With the
-older frame first on the macros and in fth_path, the case passes in all
-three runs: 876 cycles for each landed result, 880 to 882 while the bank
-fills and 878 to 879 with the program compiled. It runs in a group of its
-own, ``make test-top_load``, which is no longer a known failure.
-
-Before the older-frame rules and the result registers, we ran the case with
-the record write time added (seed 1, plain ``tb_top`` build). The landed run gave 876,
-904, 934 and 962 cycles from dispatch to result and 904, 931, 965 and 989
-from dispatch to the record write, so each record follows its result by 27
-to 31 cycles, near the 25 that the design notes give a detection's record
-(two cycles and the deinterleaver's 23). The result of each of the second
-to fourth hypotheses was taken between two cycles before and four cycles
-after the record write of the one before it, and records are written one at
-a time. The streaming run gave 932 to 1,034 cycles to the result. With the
-program compiled beforehand the four were dispatched 54 to 108 cycles apart,
-their records never met, and each still took 958 or 959 cycles to its
-result, so the record path does not explain that run. These
-figures differ from the ones above by up to 18 cycles, and we did not look
-into why. Nothing here was traced in the RTL.
-
-In ``ingest_levels`` on the RTL before the sub-banks every gap came before
-the third beat of the candidate after a fall in level, up to 25 cycles after
-AL 16 or 8 then AL 1, and a batch took 0.825 to 0.932 beats per cycle. With
-the direct bank writes every batch takes a beat in every cycle after its
-first.
+The figures of the status column are those of the coverage build of the last
+whole ``make ci`` run, seed 1, each from the make target of its group. The
+throughput figures are cycles from the last LLR to the last record. The
+throughput test decodes while the LLRs arrive, and the engine-bound case
+starts to decode only after the last LLR, so its figure is the larger.
 
 Running
 ~~~~~~~
 
 ``make test-top`` builds the testbench with Verilator against
-``rtl/fth_top.f`` and runs every test, and ``make test-srch_model`` runs the
-model self-test. ``TOP_SEED`` and ``TOP_TEST`` select the seed and tests.
-The plusargs ``+BATCHES`` (random batches, 8 by default), ``+INGEST_MIN_PCT``
-and ``+MAX_CYCLES`` adjust the random test, the ingest threshold and the run
-watchdog.
+``rtl/fth_top.f`` and runs the tests of ``TOP_TEST`` with ``TOP_SEED``.
+``TOP_TEST=all``, the default, runs the tests of ``test-top_main`` and
+``test-top_reset`` except ``llr_first_beat``. ``make test-srch_model`` runs the
+model self-test. The plusargs ``+BATCHES`` (random batches, 8 by default),
+``+INGEST_MIN_PCT`` and ``+MAX_CYCLES`` adjust the random test, the ingest
+threshold and the run watchdog.
 
 Power-up state
 ~~~~~~~~~~~~~~
@@ -427,35 +406,36 @@ in ``dv/model``. No expected value comes from the design.
 Vectors
 ^^^^^^^
 
-``gen_vectors.py`` writes 867 UCI vectors. Besides 300 random legal (A, E)
-pairs, the file holds both sides of every rule that changes the code:
+``gen_vectors.py`` (``make vectors``) writes 867 UCI vectors. Besides 300
+random legal (A, E) pairs, the file holds both sides of every rule that
+changes the code:
 
 - every mother code size from 32 to 1,024 with each rate-matching mode that is
   legal there (puncturing is never legal at N = 32), with the first and last
-  (A, E) of each class and two drawn at random;
-- puncturing against shortening at K/E = 7/16, and E = N - 1, N and N + 1;
+  (A, E) of each class and two drawn at random
+- puncturing against shortening at K/E = 7/16, and E = N - 1, N and N + 1
 - the 9/8 rule of the mother code size with K/E on either side of 9/16, the
-  8K cap at K = 32/33, 64/65 and 128/129, and the n_max cap;
+  8K cap at K = 32/33, 64/65 and 128/129, and the n_max cap
 - the minimum-weight parity-check bit at E - K + 3 = 192 and 193 for every A
   from 12 to 19, and CRC6 with parity checks against CRC11 without them at
-  A = 19 and 20;
+  A = 19 and 20
 - the limits A = 12, A = 1,012, E = 8,192, and A = 359 or 360 with E = 1,087
-  or 1,088 where legal;
+  or 1,088 where legal
 - one vector at each of the 55 values of E where the clause and sionna-no-rt
   readings of the puncturing pre-freeze give different information sets for
   some legal A (the file header lists those vectors).
 
 The generator keeps its cross-checks and stops on any difference it cannot
 explain. For the codes with parity-check bits, which sionna-no-rt cannot
-encode, it now compares sionna's information set with ours built without the
-parity-check bits, instead of N alone. The last run made 325 py3gpp chain
-checks, 571 sionna codeword checks and 190 of these set checks, and found the
-known pre-freeze difference on 64 vectors. The DCI file is unchanged, and no
-legal DCI code (589 of them) is affected by the difference.
+encode, it compares sionna's information set with ours built without the
+parity-check bits. The last ``make vectors`` made 325 py3gpp chain checks,
+571 sionna codeword checks and 190 of these set checks, and found the known
+pre-freeze difference on 64 vectors. No legal DCI code (589 of them) is
+affected by the difference.
 
-``tb_vectors`` compares the model with every vector (2,151 checks pass), so
-the model's code construction follows the clause reading of the pre-freeze,
-as the vectors do.
+``tb_vectors`` (``make test-vectors``) compares the model with every vector,
+in 2,151 checks, so the model's code construction follows the clause reading
+of the pre-freeze, as the vectors do.
 
 Testbench
 ^^^^^^^^^
@@ -467,9 +447,9 @@ boundary, with random bits past A and random low address bits. It takes each
 status from the bus as it is written, so a failed status write is still seen,
 and it checks the statuses in job order:
 
-- slot, phase, ring index, job type, TAG and the job code;
+- slot, phase, ring index, job type, TAG and the job code
 - the search-only and reserved fields are zero (a reading of the
-  specification);
+  specification)
 - the cycle count is above zero, no longer than the time from the doorbell to
   the status write, and no shorter than the job's frame.
 
@@ -485,7 +465,8 @@ Tests
 
 ``make test-top_enc`` runs every test below except ``enc_sweep``, which
 ``make enc-sweep`` runs outside CI. ``+UCI_VECTORS`` and ``+ENC_SWEEP_JOBS``
-override the vector file and the sweep length.
+override the vector file and the sweep length. The seeds in the status column
+were run with ``make test-top_enc TOP_SEED=<n>``.
 
 .. list-table::
    :header-rows: 1
@@ -502,8 +483,7 @@ override the vector file and the sweep length.
      - Every UCI vector through the encode ring, with TREADY stalls and AXI
        backpressure redrawn every 48 jobs, each frame compared beat by beat.
        A vector file that cannot be read, or holds no vector, fails the
-       test. Before this check a missing file passed with 0 vectors,
-       because the file errors were counted before the counts were cleared.
+       test.
      - passes, seeds 1 to 4
    * - ``enc_illegal``
      - Fifteen descriptors just outside the legal set (A of 0, 11, 1,013 and
@@ -534,8 +514,9 @@ override the vector file and the sweep length.
      - passes, seeds 1 to 4
    * - ``enc_throughput``
      - Cycles from the doorbell to the last beat of one job with N = 1,024
-       and E = 8,192, and the beats per cycle of 12 such jobs back to back
-       with TREADY held high, which must reach 0.25 (16 coded bits per cycle).
+       and E = 8,192, rung after the scrub, and the beats per cycle of 12
+       such jobs back to back with TREADY held high, which must reach 0.25
+       (16 coded bits per cycle).
      - passes, seeds 1 to 4
    * - ``enc_ring_full``
      - A two-entry status ring that software does not consume. One status
@@ -567,48 +548,49 @@ Results
 
 .. list-table::
    :header-rows: 1
+   :widths: 40 40 20
 
    * - measure
      - result
+     - make target
    * - UCI vectors through ``fth_top``
      - 867 frames, 830,582 coded bits, all equal
+     - ``test-top_enc``
    * - random sweep through ``fth_top``
      - 5,000 frames, 8,502,874 coded bits, all equal, in 536,382 cycles
+     - ``enc-sweep``
    * - doorbell to last beat, N = 1,024, E = 8,192, TREADY high
-     - 2,422 to 2,430 cycles over seeds 1 to 5
+     - 430 cycles on seed 1
+     - ``test-top_enc``
    * - 12 back-to-back jobs of E = 8,192, TREADY high
      - 0.491 beats per cycle (31.4 coded bits per cycle), limit 0.25
+     - ``test-top_enc``
    * - ``enc_abort``, queued case
      - one cut frame, two or three jobs without a frame, and the two
        descriptors read ahead run whole
+     - ``test-top_enc``
    * - ``enc_abort``, random pulses (80 lists, seeds 1 to 4)
      - 183 whole frames, 21 cut frames and 107 jobs without a frame, every
        list in the allowed order
+     - ``test-top_enc``
 
-Acceptance is not visible at the ports, so two checks are weaker than the
+Acceptance is not visible at the ports, so some checks are weaker than the
 rules behind them:
 
 - The status cycle count is checked against bounds only.
 - The mid-fetch abort cannot be aimed at a job that the encoder has taken. In
   every run the job had not been taken when the pulse came, so it ran whole
   as a new job, which the specification allows.
+- ``enc_disable`` cannot tell which consumed descriptors count as read
+  ahead, so the limit of two descriptors read ahead is not checked. It
+  allows four cycles after the CTRL write before it checks for descriptor
+  reads, so it cannot tell a read decided just before the write from one
+  decided just after.
 
 Uncorrectable errors in the encoder buffers and a reset in mid-frame are
-covered by ``ras_enc_flips`` and ``ras_reset`` of the recovery tests. The TAG
+checked by ``ras_enc_flips`` and ``ras_reset`` of the recovery tests. The TAG
 of a job whose descriptor read failed is not checked, because the
 specification does not say what it is.
-
-The test was written when the specification said only that clearing ENC_EN
-stops new fetches, so it checks neither the payload read of a descriptor
-already read nor ENC_IDLE, and prints both. In every pass on seeds 1 to 3,
-five descriptors had been consumed when the ring went quiet, all five ran to
-JOB_OK while ENC_EN was clear, and ENC_IDLE then read 1. The specification
-now states this behaviour, and the test does not yet assert it.
-Which of the five count as read ahead is not visible at the ports, so the
-limit of two descriptors read ahead is not checked. The test allows four
-cycles after the CTRL write before it checks for descriptor reads, so it
-cannot tell a read decided just before the write from one decided just
-after.
 
 Recovery tests
 ~~~~~~~~~~~~~~
@@ -646,8 +628,8 @@ switched for a test.
   stream low (``i_prog_valid`` and ``o_prog_ready`` of one ``fth_pe``).
   Neither side sees a transfer, so the frames of that engine wait for words
   and the stream resumes cleanly when the force is released after the
-  watchdog limit. Holding the LLR load VALID alone is not used, because the
-  load stream has no READY and ``fth_llr`` would count beats that the engine
+  watchdog limit. The LLR load VALID alone is not held, because the load
+  stream has no READY and ``fth_llr`` would count beats that the engine
   never saw.
 - AXI errors come from error ranges of the memory model, on the descriptor,
   candidate table, record, summary or status address of one job.
@@ -677,13 +659,14 @@ compiler's flop arrays, where the compile is tried again and the test checks
 that the count moved, that every hypothesis equals the model and that nothing
 is logged:
 
-- the failed hypothesis has HYP_MEM_ERROR, or HYP_PROG_ERROR for the program
-  store and compiler buffers, and is never reported as a detection. For the
-  frame memories it must be the hypothesis that ran in the flipped frame;
-- every other hypothesis equals the model, and the status carries
-  JOB_HYP_ERRORS;
-- one error log entry of kind ECC per failed hypothesis, naming its
-  hypothesis and batch sequence number, and the ERROR interrupt;
+- The failed hypothesis has HYP_MEM_ERROR, or HYP_PROG_ERROR for the
+  program store and compiler buffers, and is never reported as a detection.
+  For the frame memories it must be the hypothesis that ran in the flipped
+  frame.
+- Every other hypothesis equals the model, and the status carries
+  JOB_HYP_ERRORS.
+- One error log entry of kind ECC names each failed hypothesis and its batch
+  sequence number, and the ERROR interrupt is raised.
 - CNT_ECC_UNCORR grew, the counter of the memory kind grew by the same
   amount, and no other CNT_UNC counter moved.
 
@@ -698,6 +681,14 @@ or to the status for a failed job.
 
 The scoreboard checks records of a batch with a failed record or summary write
 from the data the block sent, so the status counts can be checked as well.
+
+The encode host expects JOB_OK of every legal job. Over the victim of
+``ras_enc_flips``, which runs alone, the host is kept quiet and only the
+failures that JOB_MEM_ERROR explains are taken back (one for the code, one
+more for a cut frame). Any other failure of the host on that job still fails
+the test, but its text is not printed. The cut frame's beats before its last
+are compared with the model, and its last beat is not, because the
+specification does not say what a beat cut by a memory error carries.
 
 Tests
 ^^^^^
@@ -714,9 +705,10 @@ Tests
      - Double and single flips in the LLR banks, the staging accumulator,
        stages 7 and 8, the bit memory, the program store and the search
        landing buffer, and a parity error in the engine stage flops and the
-       compiler's flop arrays, each during a running batch. Flips in held error log entries, read back through
-       ERRLOG_DATA, count in CNT_UNC_LOG.
-     - review 1
+       compiler's flop arrays, each during a running batch. Flips in held
+       error log entries, read back through ERRLOG_DATA, count in
+       CNT_UNC_LOG.
+     - row 1
      - passes
    * - ``ras_winner_bits``
      - A noiseless hypothesis that the model detects has its frame's bit
@@ -730,14 +722,14 @@ Tests
        the other frame. A gets HYP_ENGINE_ERROR no earlier than the limit,
        B is requeued once and matches the model, CNT_WDOG and CNT_RESTART
        move by one, one watchdog log entry.
-     - review 1, review 3
+     - rows 1 and 3
      - passes
    * - ``ras_axi_errors``
      - SLVERR and DECERR on the descriptor, candidate-table, record, summary
        and status accesses of one batch each. A failed status is taken from
        the error log, and the ring goes on at the next slot. SLVERR on the
        last hypothesis's record during a deadline abort gives JOB_AXI_ERROR.
-     - review 1, review 4, requirements corner case
+     - rows 1 and 4, requirements corner case
      - passes
    * - ``ras_quarantine``
      - With RESTART_LIMIT 1, every engine starves until three are
@@ -745,7 +737,7 @@ Tests
        runs on it alone, and clearing and setting ENGINE_EN brings each
        engine back. With GOOD_CLEAR 2, two good decodes between restarts keep
        engine 0 in service and two restarts in a row quarantine it.
-     - review B3
+     - row B3
      - passes
    * - ``ras_reset``
      - Reset with a batch writing records and an encode frame streaming
@@ -756,7 +748,7 @@ Tests
        batch after it. The encode jobs open at the reset are abandoned with
        no status, and the next encode job gives JOB_OK with the model's
        frame.
-     - review 5
+     - row 5
      - passes
    * - ``ras_soak``
      - Rounds of two batches with random stalls and backpressure, each
@@ -811,7 +803,7 @@ Tests
        moves. The interface counts every read and says that some words are
        read twice at these sizes, but not which, so CNT_UNC_LLR is held
        between one and two counts per sibling load and the count is printed.
-     - review D3
+     - row D3
      - passes on seeds 1 to 3, CNT_UNC_LLR +8 for four loads at both sizes
    * - ``ras_close_walk``
      - Batch X has 12 AL 1 candidates: three good, one a beat short, one
@@ -829,15 +821,16 @@ Tests
        the logged candidate plus the walked candidates reported, and the
        next batch gives JOB_OK. The close and the candidate events are seen
        on the search interface of fth_llr through probes.
-     - review of the sub-banks, open case
-     - passes on seed 1 (first run failed on seeds 1 to 3, see below)
+     - Design review, "Review of the sub-banks"
+     - passes on seed 1
 
 Results
 ^^^^^^^
 
-Measured on seed 1 with ``make test-top_ras``, and repeated on seeds 2 and 3
-with the same outcomes. The time to the posted error is the figure that each
-test checks against 2,000 cycles.
+Measured on seed 1 with ``make test-top_ras``. Seeds 2 and 3 give the same
+outcomes, and their worst times to the posted error are 349 and 388 cycles.
+The time to the posted error is the figure that each test checks against
+2,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -859,7 +852,7 @@ test checks against 2,000 cycles.
      - 20
      - only the hypothesis of the flipped frame failed
    * - bit memory, double flip
-     - 359
+     - 387
      - only the hypothesis of the flipped frame failed
    * - program store, double flip
      - 163
@@ -901,57 +894,20 @@ test checks against 2,000 cycles.
      - only the hypothesis of the flipped frame failed, on all four
        engines, both frames and both batch slots
 
-In ``ras_close_walk`` on seeds 1 to 3, which gave the same cycles, the end
-walk sent its eight CAND_LLR_ERROR events 8 to 15 cycles after the ending
-beat was taken at the port, and X's own last beat was taken in the cycle
-before that beat. Offsets below are the close on the search interface of
-fth_llr less the cycle of the ending beat.
-
-- Close 2 cycles before to 0 cycles after the beat (SRCH_ABORT written 4 to
-  2 cycles before it), and close 5 to 0 cycles before it from the deadline:
-  no walk, every hypothesis of the cut and missing candidates HYP_ABORTED,
-  CNT_LLR_ERR +1. These pass.
-- Close 1 to 8 cycles after the beat, by SRCH_ABORT or the deadline: all
-  eight events came after the close (at +8, one in its cycle). fth_srch gave
-  all 16 hypotheses HYP_ABORTED with one record each, and the batch one
-  status, but CNT_LLR_ERR moved by 9 where the interface gives 1.
-- Close 12 cycles after: four events before the close, three candidates
-  HYP_LLR_ERROR, CNT_LLR_ERR +9 where 4 is expected. Close 16 cycles after:
-  eight events before it, seven candidates HYP_LLR_ERROR, +9 where 8 is
-  expected. An event sent in the cycle before the close already ended
-  HYP_ABORTED, which the ordering rule allows.
-- Close 20 and 24 cycles after: the whole walk came first, eight candidates
-  HYP_LLR_ERROR, CNT_LLR_ERR +9. These pass.
-
-In every run each batch had one status and each hypothesis one record, no
-record or error log entry came after X's status, and the next batch gave
-JOB_OK with the model's results. The failures were of CNT_LLR_ERR alone,
-which counted every walked candidate while the interface counted only those
-with HYP_LLR_ERROR. fth_llr_ingest now ends the walk without events once the
-bank is closed, and the interface counts the candidates reported before the
-close. On that RTL, seed 1 gives no walk event after a close, and the
-closes 8, 12 and 16 cycles after the beat give 1, 5 and 8 reported
-candidates of which 0, 3 and 7 end HYP_LLR_ERROR, with CNT_LLR_ERR +2, +6
-and +9 (``make test-top_ras``, ras_close_walk).
-
-The scrub read as busy until cycle 2,046 after reset and as clear from cycle
+The scrub reads as busy until cycle 2,046 after reset and as clear from cycle
 2,048, within one APB access of the stated 2,048 cycles. In the quarantine
-test engines 0 to 2 were quarantined and engine 3 kept the batch running. The
-soak ran 16 rounds, every fault kind at least once, with no scoreboard or
-assertion failure.
+test engines 0 to 2 are quarantined and engine 3 keeps the batch running. The
+soak runs 16 rounds, every fault kind at least once, with no scoreboard or
+assertion failure. Run alone on seeds 1 to 3, the soak pulses ENC_ABORT in
+four rounds (two, one and one), and each pulse cuts the open frame and ends
+its job JOB_ABORTED.
 
-The encode host expects JOB_OK of every legal job. Over the victim of
-``ras_enc_flips``, which runs alone, the host is kept quiet and only the
-failures that JOB_MEM_ERROR explains are taken back (one for the code, one
-more for a cut frame). Any other failure of the host on that job still fails
-the test, but its text is not printed. The cut frame's beats before its last
-are compared with the model, and its last beat is not, because the
-specification does not say what a beat cut by a memory error carries.
-
-Run alone on seeds 1 to 3, the soak pulses ENC_ABORT in four rounds (two,
-one and one). Before the wait for an open frame was added these pulses
-aborted no encode job. With it, each of them cut the open frame and its job
-ended JOB_ABORTED.
+In ``ras_close_walk`` on seed 1 no walk event comes after a close. Closes 8,
+12 and 16 cycles after the ending beat give 1, 5 and 8 reported candidates,
+of which 0, 3 and 7 end HYP_LLR_ERROR, and CNT_LLR_ERR moves by 2, 6 and 9.
+Closes up to the ending beat's cycle give no walk, and every hypothesis of
+the cut and missing candidates ends HYP_ABORTED. An event sent in the cycle
+before the close may still end HYP_ABORTED, which the ordering rule allows.
 
 ``ras_crc_flips`` flips entries of noiseless hypotheses of the sent size only,
 so entries of frames that stop early are not targeted. It finds the entries
@@ -961,11 +917,10 @@ through internal signals of fth_crc and fth_pe (``crc_started``,
 Running
 ^^^^^^^
 
-``make test-top_ras`` runs the eleven tests in one ``tb_top`` run.
-``ras_close_walk`` alone runs about 63,000 cycles.
-The plusarg ``+RAS_ROUNDS`` sets the soak length (16 by default). The whole
-group runs about 320,000 cycles on seed 1 (161 seconds of wall time on a
-loaded machine).
+``make test-top_ras`` runs the eleven tests in one ``tb_top`` run. The
+plusarg ``+RAS_ROUNDS`` sets the soak length (16 by default). The whole group
+runs about 320,000 cycles on seed 1 (161 seconds of wall time on a loaded
+machine), of which ``ras_close_walk`` takes about 63,000.
 
 Unit testbenches
 ----------------
@@ -973,6 +928,7 @@ Unit testbenches
 Each unit that is hard to reach from the top level has its own testbench in
 ``dv/tb/<unit>``, run by ``make test-<unit>``. Expected values come from the
 reference model or from the specification's rules coded in the testbench.
+Every test below is in ``make test`` and in the coverage run of CI.
 
 ============  =====================================================================
 test          what it checks
@@ -989,9 +945,12 @@ frz           every legal DCI program against the model, slot reuse, supply to
               four engines, store errors, encode masks of every code size and
               mode, the PC boundaries, random legal encode codes against the
               model, decode and encode requests meeting, answer buffer errors,
-              reset during masks
+              reset during masks, shortened codes whose E is not a multiple of
+              N / 32 (``odd_e``)
 llr           rate recovery of every legal K against the model, sequence rules,
-              malformed candidates, ingest rate, bank errors
+              malformed candidates, one-beat and unkept first beats and beats
+              ahead with no batch queued (``first_beat``), ingest rate, load
+              time, bank errors
 path          split selection, tie-break, saturation and SPC rules
 path_proof    the same at the proof size, and 70 codes of N = 16 decoded leaf by
               leaf against the testbench's own list decoder (every noiseless code
@@ -1004,10 +963,11 @@ crc_proof     the same at the proof size, and 17 CRC6 code cases of N = 16:
               the last leaf and early stop
 engine        noiseless and noisy frames, equal metrics, all-pairs splits, early
               stop, threshold, two frames, latency, the older frame's latency
-              with a younger decode joining it, flush (a result waiting behind
-              the other frame's among them), memory and program
-              errors (a flipped CRC entry among them), restarts at every point of
-              a frame with the program uses checked, all against the model
+              with a younger decode joining it (``older_latency``), flush (a
+              result waiting behind the other frame's among them), memory and
+              program errors (a flipped CRC entry and leaves that no F or G
+              produced among them), restarts at every point of a frame with the
+              program uses checked, all against the model
 engine_proof  the same tests at the proof size except the two latency tests,
               flush, restart and memory errors, plus codes sent with E = 16,
               all against the model, with the pointer-safety checkers bound
@@ -1015,9 +975,10 @@ csr           register access, reset values, interrupt coalescing, the error
               log, every counter with its sums and saturation, fth_top_cnt alone
 dma           prefetch, 4 KB splits, eight reads, status ring full, failed status
               writes, reset in traffic
-srch          validation, expansion, dispatch order, records, ranking, duplicates,
-              deadline, abort, early termination, requeued results with their
-              program uses, a host abort in the cycle of a dispatch
+srch          validation, expansion, dispatch order, records, ranking, duplicates
+              (``dup_crc`` among them), deadline, abort, early termination,
+              requeued results with their program uses, a host abort in the
+              cycle of a dispatch
 enc           CRC, parity-check bits and codewords of every N against the model,
               illegal edges, AXI, payload and mask errors, aborts at every stage,
               payload ECC flips, reset in traffic, the core's rate
@@ -1026,27 +987,29 @@ rm            every UCI vector, every N and mode, the E boundaries, failed
               buffer flips, reset in mid-frame, the coded-bit rate
 ras           scrub length, watchdog expiry against the register formula, both
               frames expiring, quarantine, the last working engine, re-enable,
-              GOOD_CLEAR, a restart that ends while a result is held, random
-              traffic against a cycle model
+              GOOD_CLEAR, a frame whose result is held past the end of its
+              engine's restart (``late_result``), random traffic against a cycle
+              model
 ============  =====================================================================
 
 The ``_proof`` tests build their testbench a second time with
-``FTH_PROOF_SIZE`` (list size 4, N = 16, see ``design.rst``, Proof size), in
-a build folder of their own. Their codes come from the compiler rules of that
-size, and every noiseless code must be detected with its payload at metric 0.
+``FTH_PROOF_SIZE`` (list size 4, N = 16, Fathom-SCL design notes, "Proof
+size"), in a build folder of their own. Their codes come from the compiler
+rules of that size, and every noiseless code must be detected with its
+payload at metric 0.
 
-- ``engine_proof`` passes all 312 checks at seeds 1 to 10. Its latency, flush,
-  restart and memory error tests are not run at this size, because their
-  timing points and backdoors follow codes of N = 512 and the shipped
-  memories.
-- ``model_proof`` checks 200 codewords at E of 16, 108 and 1,728 against an
-  encoder built from the polar sequence, a CRC by polynomial division and the
-  generator matrix, and 300 noiseless frames. For 1,440 noisy frames at
-  -2 to 10 dB per mother-code bit, a winner's metric must equal the metric of
-  its own word and never exceed that word's maximum-likelihood score, and from
-  8 dB on the list decoder must return the maximum-likelihood word. Seeds 1 to
-  9 pass, and the list decoder never returned a word worse than the
-  maximum-likelihood word.
+- ``make test-engine_proof`` passes all 312 checks at seeds 1 to 10. Its
+  latency, flush, restart and memory error tests are not run at this size,
+  because their timing points and backdoors follow codes of N = 512 and the
+  shipped memories.
+- ``make test-model_proof`` checks 200 codewords at E of 16, 108 and 1,728
+  against an encoder built from the polar sequence, a CRC by polynomial
+  division and the generator matrix, and 300 noiseless frames. For 1,440
+  noisy frames at -2 to 10 dB per mother-code bit, a winner's metric must
+  equal the metric of its own word and never exceed that word's
+  maximum-likelihood score, and from 8 dB on the list decoder must return
+  the maximum-likelihood word. Seeds 1 to 9 pass, and the list decoder never
+  returned a word worse than the maximum-likelihood word.
 - ``model_proof`` checks agreement with maximum likelihood and the
   compiler's split counts, not the list rules against a second
   implementation. Those rules are pinned by the comparison of ``engine_proof``
@@ -1067,7 +1030,8 @@ value of each of the eight final paths.
 floating-point baseline on the same frames, and writes ``accuracy.json`` into
 the build folder. ``make accuracy`` runs the block error rate study, the
 false-alarm study and a study of the metrics of correct decodes outside CI,
-and fails when a figure misses its target or was not measured.
+and fails when a figure misses its target or was not measured. Every figure
+of this section comes from ``make accuracy`` at its default seed, 3212.
 
 Channel and quantization
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1091,12 +1055,12 @@ carries it. One step is 0.25 in natural-log units and the clip level is about
   AL 2 point the mean is 3.8 and about 8 % of the values clip.
 - Stored and internal LLRs saturate at 127, four times the channel clip,
   which leaves room for the repetition sums of AL 8.
-- We compared scales 1.5, 2, 3, 4, 6 and 8 on 3,000 frames at one Es/N0 per
-  code point (``--scale``). Scales 2 to 6 gave the same error count within
-  its statistical spread. Scale 1.5 lost at AL 8, and scale 8, which clipped
-  40 % of the values at AL 2, lost there.
-- The path metric of a correctly decoded frame stayed at or below 539 at
-  every point, well inside the 12-bit range.
+- The scale of 4 lies inside the range that loses nothing. With 3,000 frames
+  at one Es/N0 per code point (``ACCURACY_ARGS=--scale``), scales 2 to 6 give
+  the same error count within its statistical spread, while scale 1.5 loses
+  at AL 8 and scale 8, which clips 40 % of the values at AL 2, loses there.
+- The largest metric of a correct decode in the metric study is 573, well
+  inside the 12-bit range.
 
 Baseline
 ~~~~~~~~
@@ -1107,9 +1071,9 @@ rate matching, so the baseline is a NumPy decoder of our own in
 
 - successive-cancellation list decoding with L = 8, bit by bit, in double
   precision, with the exact box-plus rule for F and ``ln(1 + exp(-x))``
-  metric updates;
+  metric updates
 - rate recovery that sums repeated positions, reads punctured positions as 0
-  and shortened positions as +1,000;
+  and shortened positions as +1,000
 - the CRC checked on every path of the final list against the same eight
   RNTIs, and the best-metric path that passes as the decision.
 
@@ -1119,10 +1083,10 @@ generator's chain on four frames of each code point, and checks that both
 decoders decode 16 noiseless frames per point.
 
 As a check on the baseline itself, the run decodes 1,000 frames per code
-point at the lowest Es/N0 without the CRC and compares the best-metric path
-with sionna-no-rt's ``PolarSCLDecoder`` (L = 8, double precision) on the same
-LLRs. sionna replaces rate-1 sub-trees with a single flip, so a few frames
-can differ.
+point at the lowest Es/N0 without the CRC (``--cross-check``) and compares
+the best-metric path with sionna-no-rt's ``PolarSCLDecoder`` (L = 8, double
+precision) on the same LLRs. sionna replaces rate-1 sub-trees with a single
+flip, so a few frames can differ.
 
 ===============  ===============  =============  =============
 code point       baseline errors  sionna errors  same decision
@@ -1178,7 +1142,7 @@ frame. A point counts as near 10^-2 when its BLER lies between 0.3 and 3
 times 10^-2, and every such point must have at least 100 errors in both
 decoders.
 
-Measured with ``make accuracy`` (seed 3212):
+Measured at the shipped thresholds (4095, see "False alarm"):
 
 ===============  ==============  ==============  ========  ================  ===========
 code point       model Es/N0     baseline Es/N0  gap       95 % interval     fewest
@@ -1192,10 +1156,8 @@ A = 140, AL 8    -5.872 dB       -5.909 dB       0.037 dB  0.025 to 0.051    101
 
 In Eb/N0 the model reaches 10^-2 at 3.14, 2.44 and 2.03 dB. The target is a
 gap of at most 0.25 dB, and the upper end of the interval is below it at all
-three points. These figures were measured at thresholds of 4095, which are
-also the shipped values (see False alarm). The run that added the threshold
-studies gave the same error counts. The error counts behind the table, with 20,000 frames per
-point, are below.
+three points. The error counts behind the table, with 20,000 frames per
+point:
 
 ===============  =======  ============  ===============
 code point       Es/N0    model errors  baseline errors
@@ -1245,7 +1207,7 @@ for k = 8, 12 and 16, or the run fails. The second point rests on the
 shape of the CRC and is not tested beyond the two CRC passes below, whose
 metrics lie near the medians of their levels.
 
-Measured with ``make accuracy`` (seed 3212, thresholds 4095):
+Measured at thresholds of 4095:
 
 ========  ==========  ==========  ==========  ========  ==========
 level     hypotheses  CRC fail    passed CRC  detected  expected
@@ -1277,7 +1239,9 @@ expected  8,000,000    31,250      1,953       122
 Two hypotheses passed the CRC and were reported as detections, one at AL 2
 with metric 45 and one at AL 16 with metric 413, against 3.81 expected. The
 target of at most one in 200,000 allows five in 1,000,000, so it is met. The
-check values follow ``2^-k`` within their spread.
+check values follow ``2^-k`` within their spread. The margin is small,
+because the rate rests on the CRC alone: with 0.76 expected per 200,000, a
+run of 200,000 gives two or more with a probability of about 18 %.
 
 The metric study decodes 20,000 frames at each level point with a sent DCI
 and keeps the metric of every correct decode. The two distributions, in
@@ -1304,15 +1268,14 @@ lie above the correct decodes. Each halving threshold rejects 7 % to 52 % of
 the correct decodes at its level point, which raises the block error rate
 at that point from between 0.005 and 0.013 to between 0.08 and 0.52, far
 beyond the 0.25 dB that the target leaves. On the frames of the block error
-rate study, the halving thresholds of AL 2, 4 and 8 give the model a block
-error rate of 0.96 to 0.98 at A = 100, 0.56 to 0.62 at A = 64 and 0.10 to
-0.16 at A = 140 over the Es/N0 grids, where the baseline stays between
-0.002 and 0.035. The smaller payloads lose more, because their correct
-decodes carry larger metrics. Going the other way, a threshold at the 99.9th percentile of correct decodes keeps at
-least 99.9 % of the noise-only paths below it, so it buys nothing. We
-therefore ship 4095 at every level, which keeps the gap of the block error
-rate table, and the false-detection rate rests on the CRC alone at 0.76
-expected per 200,000 hypotheses.
+rate study, the halving thresholds of AL 2, 4 and 8 give the
+model a block error rate of 0.96 to 0.98 at A = 100, 0.56 to 0.62 at A = 64
+and 0.10 to 0.16 at A = 140 over the Es/N0 grids, where the baseline stays
+between 0.002 and 0.035. The smaller payloads lose more, because their
+correct decodes carry larger metrics. A threshold at the 99.9th percentile
+of correct decodes keeps at least 99.9 % of the noise-only paths below it,
+so it buys nothing. The shipped threshold is therefore 4095 at every level,
+and the false-detection rate rests on the CRC alone.
 
 The overlap comes from the channel of the study. At BLER 10^-2 a noise-only
 candidate's LLRs are smaller than those of a sent DCI at the same noise
@@ -1340,18 +1303,19 @@ Running
 harness and runs the three studies in the environment of ``make vectors``.
 The block error rate study keeps to two processes, the harness and the
 baseline, and the metric and false-alarm studies run two harness processes
-(``--processes``). The run above took 108 minutes on a machine shared with
-other jobs, 61 minutes for the metric and false-alarm studies and 46 for the
-block error rate study. A short run on a lightly loaded machine decoded about
-three times faster. ``ACCURACY_ARGS`` passes options to ``accuracy.py``:
-``--frames`` per Es/N0 point, ``--hypotheses`` per level,
-``--metric-frames`` per level, ``--processes``, ``--seed``, ``--scale``,
-``--grid`` (Es/N0 points per code point as JSON), ``--codes``, ``--cross-check``, ``--halving`` (thresholds
-whose gap to report when the false-alarm study is skipped),
-``--skip-bler``, ``--skip-metric`` and ``--skip-false-alarm``.
-A subset of the code points (``--codes``) needs a ``--grid`` entry for each
-code it names, and a run of a subset always counts as failed, because both
-targets need all three points.
+(``--processes``). The run of the figures above took 108 minutes on a
+machine shared with other jobs, 61 for the metric and false-alarm studies
+and 46 for the block error rate study.
+
+``ACCURACY_ARGS`` passes options to ``accuracy.py``: ``--frames`` per Es/N0
+point, ``--hypotheses`` per level, ``--metric-frames`` per level,
+``--processes``, ``--seed``, ``--scale``, ``--grid`` (Es/N0 points per code
+point as JSON), ``--codes``, ``--cross-check``, ``--halving`` (thresholds
+whose gap to report when the false-alarm study is skipped), ``--skip-bler``,
+``--skip-metric`` and ``--skip-false-alarm``. A subset of the code points
+(``--codes``) needs a ``--grid`` entry for each code it names, and a run of
+a subset always counts as failed, because both targets need all three
+points.
 
 Gate-level tests
 ----------------
@@ -1666,7 +1630,7 @@ adds no points.
 
 In CI the tests run only here. ``make test-coverage`` calls ``make
 coverage`` and then repeats the count of passed and failed tests as its last
-line. ``make test`` still builds and runs the same tests without coverage in
+line. ``make test`` builds and runs the same tests without coverage in
 ``$(BUILD)``, for runs outside CI.
 
 Builds and runs
@@ -1678,27 +1642,26 @@ Every testbench is therefore built by its own rule and run by its own
 ``test-`` target, in build folders apart from the normal ones. The script:
 
 - adds ``--coverage-line --coverage-user`` and the exclusion configuration
-  to the Verilator command;
-- adds the cover point files to the ``tb_top`` and ``tb_engine`` builds;
+  to the Verilator command
+- adds the cover point files to the ``tb_top`` and ``tb_engine`` builds
 - places a wrapper in front of the binary that gives each run its own data
   file through ``+verilator+coverage+file+``, because one binary runs several
   seeds or several top-level groups and Verilator's default file is
-  ``coverage.dat`` in the working folder;
+  ``coverage.dat`` in the working folder
 - compiles the constructors at ``-O0`` (``OPT_SLOW``).
 
 Coverage puts tens of thousands of point registrations into the
-constructors, which run once. At ``-O1`` gcc had not finished those of
-``tb_top`` after 40 minutes. A ``-CFLAGS -O1`` of a testbench would reach the
-constructors as well, so the script passes it as ``OPT_FAST`` and
+constructors, which run once, and gcc at ``-O1`` does not finish those of
+``tb_top`` within 40 minutes. A ``-CFLAGS -O1`` of a testbench would reach
+the constructors as well, so the script passes it as ``OPT_FAST`` and
 ``OPT_GLOBAL`` instead.
 
 The model self-tests (``vectors``, ``model``, ``model_proof`` and
 ``srch_model``) run in the coverage build as well, but the script builds
 their testbenches (``COV_PLAIN_TOPS``) without coverage. They build no RTL
 module, and the package functions that the model calls would be counted as
-covered by them.
-Testbench, model and formal checker files are not instrumented. Toggle
-coverage is not collected.
+covered by them. Testbench, model and formal checker files are not
+instrumented. Toggle coverage is not collected.
 
 How points are counted
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1726,11 +1689,11 @@ as units of their own.
 
 The report is written to ``$(BUILD)/coverage/report``:
 
-- ``summary.txt`` holds the unit and module tables;
+- ``summary.txt`` holds the unit and module tables
 - ``annotate/`` holds every source with its counts, and an unhit line starts
-  with ``%000000``;
-- ``uncovered.txt`` lists the runs of unhit lines, largest first;
-- ``cover.txt`` holds the count of every cover point;
+  with ``%000000``
+- ``uncovered.txt`` lists the runs of unhit lines, largest first
+- ``cover.txt`` holds the count of every cover point
 - ``exclusions.txt`` lists every excluded range with its reason.
 
 Exclusions
@@ -1749,24 +1712,29 @@ every testbench, because their own rules do not see it.
 The file excludes:
 
 - the simulation models of the macros in ``rtl/mem/sim``, which synthesis
-  replaces by the platform macros;
+  replaces by the platform macros
 - every ``ifndef SYNTHESIS`` block, which holds assertions, their
-  bookkeeping and the bit-flip backdoors;
+  bookkeeping and the bit-flip backdoors
 - two saturation functions of ``fth_pkg`` that no RTL module calls and only
-  the model uses;
+  the model uses
 - twenty functions that are evaluated at elaboration only, for a localparam
-  or a generate condition;
+  or a generate condition
 - the default arm of thirteen state machines whose enumeration has an arm
-  for every state;
-- the test of TLAST on a good first beat in ``fth_llr_ingest``, which no
-  legal stream reaches (see "Uncovered code");
+  for every state
+- the test of TLAST on a good first beat in ``fth_llr_ingest`` (lines 297
+  to 302), which no legal stream reaches, because the smallest candidate
+  (AL 1, E = 108) has 7 beats and a batch with an aggregation level code
+  above 4 is illegal
 - every if or case arm whose statement is a ``return``.
 
 The last entry works around Verilator 5.052, which never counts the point of
-such an arm, even when it runs. We checked this on a small module whose
-function returned from every case arm: every arm stayed at zero while the
-function was called with each value. The whole line is excluded, so the
-implicit else arm of an ``if`` that returns goes with it.
+such an arm, even when it runs. On a small module whose function returned
+from every case arm, every arm stayed at zero while the function was called
+with each value. The whole line is excluded, so the implicit else arm of an
+``if`` that returns goes with it. The pattern does not match an arm whose
+``return`` stands on a line of its own, so ``fth_rm_walk.sv`` lines 71 to
+75 count as missed although they run (their inner else arm is hit 32,123
+times).
 
 Cover points
 ~~~~~~~~~~~~
@@ -1824,125 +1792,35 @@ Two points are weaker than the case they stand for:
 Results
 ~~~~~~~
 
-The figures below come from ``make test-coverage`` inside the last whole
-``.ci/run`` (see "Run time in CI"), on the RTL with the engine's head
-registers, the registered APB read and ``llr_first_beat``, in a fresh clone
-on the eight-core machine with other jobs beside it. All 25 test targets
-passed.
+The last whole ``.ci/run`` (see "Run time in CI") ran ``make test-coverage``
+in a fresh clone. All 25 test targets passed, and the coverage after
+exclusions was:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 24 24
+===================  ==========================
+measure              result
+===================  ==========================
+line points hit      1,112 of 1,112 (100.0 %)
+branch points hit    1,910 of 1,922 (99.4 %)
+cover points         10 of 10 reached
+===================  ==========================
 
-   * - unit
-     - line points hit
-     - branch points hit
-   * - ``fth_crc``
-     - 46 of 46
-     - 59 of 60
-   * - ``fth_csr``
-     - 71 of 71
-     - 85 of 86
-   * - ``fth_dma``
-     - 68 of 68
-     - 176 of 176
-   * - ``fth_enc``
-     - 76 of 76
-     - 158 of 158
-   * - ``fth_frz``
-     - 186 of 187
-     - 242 of 246
-   * - ``fth_llr``
-     - 96 of 96
-     - 185 of 188
-   * - ``fth_path``
-     - 47 of 47
-     - 52 of 52
-   * - ``fth_pe``
-     - 220 of 221
-     - 380 of 380
-   * - ``fth_ras``
-     - 17 of 17
-     - 21 of 24
-   * - ``fth_rm``
-     - 94 of 94
-     - 168 of 170
-   * - ``fth_srch``
-     - 171 of 171
-     - 348 of 348
-   * - ``fth_top``
-     - 6 of 6
-     - 6 of 6
-   * - memory wrappers
-     - 13 of 13
-     - 36 of 36
-   * - total
-     - 1,111 of 1,113 (99.8 %)
-     - 1,916 of 1,930 (99.3 %)
-
-The latest whole CI run (see "Run time in CI"), with the new llr, frz and
-engine cases and the exclusion of the first beat with TLAST, gave 1,112 of
-1,112 lines (100.0 %) and 1,910 of 1,922 branches (99.4 %). Its per-unit
-figures are in ``build/coverage/report/summary.txt`` of that run, and the
-table above is of the run before it.
-
-Every cover point was reached:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20
-
-   * - cover point
-     - hits
-   * - ``c_equal_metrics``
-     - 2,249
-   * - ``c_dec_puncture_edge``
-     - 2
-   * - ``c_dec_shorten_edge``
-     - 6
-   * - ``c_dec_e_above_n``
-     - 237
-   * - ``c_enc_puncture_edge``
-     - 32
-   * - ``c_enc_shorten_edge``
-     - 25
-   * - ``c_enc_e_above_n``
-     - 492
-   * - ``c_crc_pass_threshold``
-     - 20
-   * - ``c_deadline_last_wr_err``
-     - 1
-   * - ``c_winner_bits_uncorr``
-     - 3
-
-The packages ``fth_pkg``, ``fth_if_pkg``, ``fth_enc_pkg``, ``fth_mem_pkg``,
-``fth_pe_pkg``, ``fth_rm_pkg``, ``fth_srch_pkg`` and ``fth_tables_pkg`` and
-the modules ``fth_pe_frame``, ``fth_ram_sp_cell`` and ``fth_ram_1r1w_cell``
-carry no point after exclusions.
+The per-unit figures of that run are in ``report/summary.txt`` of its build
+folder. The packages ``fth_pkg``, ``fth_if_pkg``, ``fth_enc_pkg``,
+``fth_mem_pkg``, ``fth_pe_pkg``, ``fth_rm_pkg``, ``fth_srch_pkg`` and
+``fth_tables_pkg`` and the modules ``fth_pe_frame``, ``fth_ram_sp_cell`` and
+``fth_ram_1r1w_cell`` carry no point after exclusions.
 
 Uncovered code
 ~~~~~~~~~~~~~~
 
-These are the points that no test reached in that run, largest first. They
-are the input for new tests. The line blocks are those
-of the run's uncovered list. The single arms were carried over from an
-earlier run by reading the changes since, because the report lists whole
-blocks only.
+The 12 branch points that the last run missed are the input for new tests.
+The list below is that of an earlier whole run, less the points that the
+cases added since are known to reach (``first_beat`` of ``make test-llr``,
+``odd_e`` of ``make test-frz`` and ``orphan_leaf`` of ``make test-engine``).
+The report lists whole blocks only, so its single arms were carried over by
+reading the RTL changes. The list has not been checked against the
+annotated sources of the last run.
 
-- ``fth_llr_ingest.sv`` lines 298 to 300: a first beat that is good and
-  also the last of its candidate. It cannot occur. The smallest candidate
-  (AL 1, E = 108) has 7 beats, and a batch with an aggregation level code
-  above 4 is illegal, so a first beat with TLAST is malformed and takes the
-  other arm (lines 304 to 311, reached by ``llr_first_beat``). The test of
-  TLAST there (lines 297 to 302) is now excluded. The missing else arm of
-  the head check at line 247, a beat ahead of ``P`` with no batch at the
-  head, was missed as well.
-- ``fth_frz_walk.sv`` lines 146 to 148: a node at stage 0 that is not
-  frozen, which becomes a one-bit rate-1 leaf.
-- ``fth_pe_seq.sv`` lines 246 and 247: a leaf, rate-0 or header word that
-  arrives in ``S_RUN``, which gives HYP_PROG_ERROR. The ``prog_error`` test
-  of ``tb_engine`` sends unknown opcodes and store errors, not such a
-  program.
 - ``fth_frz.sv`` line 291: a mask short enough to end the compile without
   a walk (``mask_short``).
 - Saturation arms: ``fth_ras`` restart and good-decode streak counters
@@ -1951,26 +1829,25 @@ blocks only.
   ``fth_frz_walk`` (lines 179 and 281), ``fth_llr_ingest`` (line 503),
   ``fth_ras`` (line 94) and ``fth_srch_prog`` (line 200). Every compile
   leaves W_HEAD, so the arm missed at ``fth_frz_walk`` line 179 is the wait
-  there, which cannot happen inside fth_frz (see M02 under Mutants).
+  there, which cannot happen inside fth_frz (see M02 under "Mutants").
+- ``fth_rm_walk.sv`` lines 71 to 75, which run but are never counted (see
+  "Exclusions").
 
-``llr_first_beat`` was written for the malformed first beats of
-``fth_llr_ingest``, which earlier runs missed (lines 304 to 311 and the
-single arms at lines 264, 282, 292 and 312). In the run above none of them
-is in the uncovered list. The single arms were read from a ``tb_top`` build
-with line coverage on ``fth_llr_ingest.sv`` alone, running
-``llr_first_beat`` with seed 1, before that run.
-
-Three unit cases have been added for the first three points since that
-run:
+The cases added for the points that earlier runs missed are:
 
 - ``first_beat`` of ``make test-llr`` sends one-beat candidates at AL 1, 2
   and 16, a first beat with a lane unkept and no TLAST, and beats ahead of
-  ``P`` while no batch is queued (lines 304 to 311 and the arm at line 247).
+  ``P`` while no batch is queued (``fth_llr_ingest.sv`` lines 304 to 311
+  and the else arm of the head check at line 247). ``llr_first_beat`` of
+  ``make test-top_main`` reaches lines 304 to 311 at the top level.
 - ``odd_e`` of ``make test-frz`` compiles three shortened codes whose E is
-  not a multiple of N / 32 (lines 146 to 148).
+  not a multiple of N / 32, which reach the one-bit rate-1 leaf at stage 0
+  of ``fth_frz_walk.sv`` (lines 146 to 148). It also checks that the
+  model's program of each of these codes holds such a leaf.
 - ``orphan_leaf`` of ``make test-engine`` sends leaves that no F or G
-  produced, after the header, after a left leaf and after a Comb (lines 246
-  and 247). A header word in ``S_RUN`` is not sent, because the design notes
+  produced, after the header, after a left leaf and after a Comb, which
+  give HYP_PROG_ERROR in ``S_RUN`` of ``fth_pe_seq.sv`` (lines 246 and
+  247). A header word in ``S_RUN`` is not sent, because the design notes
   do not give the outcome of a second ``OP_HEADER``.
 
 No DCI code reaches the one-bit leaf of ``fth_frz_walk``. In the reliability
@@ -1981,40 +1858,7 @@ information bit at an even u has a frozen neighbour above it. A check
 outside the make targets, with py3gpp 0.6.0 and the size, mode and
 pre-freeze rules of the design notes, found no such pair in any of the 589
 DCI codes. The leaf is reached only at the ports of fth_frz, with codes
-that fth_srch never requests. The ``odd_e`` phase also checks that the
-model's program of each of its codes holds such a leaf.
-
-We ran ``make coverage TESTS="engine llr frz" JOBS=1`` with these cases and
-the exclusion. The three tests passed, and every point named above was hit.
-The counts are 7 for the malformed first beat, 80 for the ahead beat with
-no batch queued, 18 for the one-bit leaf and 6 for the leaf in ``S_RUN``.
-The run fails on the seven cover points bound into ``tb_top``, which it
-does not build. For the three testbenches alone it gives the figures below.
-The same three testbenches before the new cases and the exclusion gave 186 of 187 lines
-of fth_frz, 179 of 188 branches of fth_llr and 220 of 221 lines of fth_pe,
-and the other figures were the same. The whole coverage run has not been
-repeated.
-
-=========  ==============  =================
-unit       lines hit       branches hit
-=========  ==============  =================
-fth_crc    45 of 46        58 of 60
-fth_frz    187 of 187      242 of 246
-fth_llr    95 of 96        183 of 186
-fth_path   47 of 47        52 of 52
-fth_pe     221 of 221      377 of 380
-=========  ==============  =================
-
-An earlier run also missed an arm of the old ``fth_llr_load``, in which a
-load port waited for its siblings to gather. That code went with the
-sub-banks. fth_llr with its new load, staging and bank logic reaches every
-line point in this run and 180 of its 188 branch points.
-
-``fth_rm_walk.sv`` lines 71 to 75 are not a test hole. They are arms whose
-block ends in a ``return`` on a line of its own, which the exclusion pattern
-does not match, and the outer arm reads zero while the inner else arm inside
-it was hit 32,123 times. They are the same Verilator fault and count as
-missed in the figures above.
+that fth_srch never requests.
 
 Run time in CI
 ~~~~~~~~~~~~~~
@@ -2248,6 +2092,38 @@ Formal proofs
 
 ``make formal`` runs every SymbiYosys project of ``dv/formal`` and then the
 same properties as concurrent SVA in Verilator. It is part of ``make ci``.
+Each property is written twice in its checker. With ``FORMAL`` defined it is
+a clocked assertion of one boolean expression, which is the form that the
+formal front end accepts. Otherwise it is a concurrent assertion with an
+implication and a message.
+
+=============================  ======================  ==============================  ==============================
+proof                          sby project, tasks      mode and depth                  SVA testbench
+=============================  ======================  ==============================  ==============================
+pointer safety, unit harness   ``ptr.sby``: owner,     prove 4, cover 16               ``tb_pe_ptr``
+                               free, read, count,
+                               cover
+pointer safety, frame slice    ``frame.sby``: owner,   prove 4, cover 16               ``make test-engine_proof``
+                               free, read, count,
+                               cover
+status path job accounting     ``job.sby``: once,      prove 4 (progress 24),          ``tb_job_stat``
+                               slot, log, progress,    cover 40
+                               cover
+encode job accounting          ``enc.sby``: header,    prove 4, cover 30               ``tb_enc_job``
+                               offer, cover
+search job accounting          ``srch.sby``: intake,   bmc 12, 16 and 26, prove 2,     ``tb_srch_job``, seeds 1 and 2
+                               groups, batch, cover,   cover 16, 32 and 14
+                               batch_cover, take,
+                               take_cover
+=============================  ======================  ==============================  ==============================
+
+The encode project runs first (``make formal-enc``), then the search project
+(``make formal-srch``, without ``batch_cover``, which ``make
+formal-srch-batch`` runs outside CI), then the pointer-safety and status path
+projects and their two testbenches. Every task has a limit of
+``FORMAL_LIMIT`` seconds (300, and 900 in ``make ci``, where the tasks run one
+at a time). The target fails unless every task reports PASS, so a failed,
+undecided or timed-out proof fails it.
 
 Pointer-safety proof
 ~~~~~~~~~~~~~~~~~~~~
@@ -2286,11 +2162,6 @@ each.
 
 Properties
 ^^^^^^^^^^
-
-Each property is written twice in the checker. With ``FORMAL`` defined it is
-a clocked assertion of one boolean expression, which is the form that the
-formal front end accepts. Otherwise it is a concurrent assertion with an
-implication and a message.
 
 =======================  =====  ==============================================
 property                 group  holds when
@@ -2348,9 +2219,10 @@ Depth and run time
 
 Every group is a full proof by k-induction (sby ``prove`` mode). Induction
 closes at k = 2 in both harnesses, and the projects run with depth 4. The
-owner, free and read groups each carry ``a_count_exact`` as well. Without it
-their induction fails, because the counts of a stage that no update touches
-could be wrong for any number of cycles.
+owner, free and read groups each carry ``a_count_exact`` as well, because
+without it their induction fails: the counts of a stage that no update
+touches could be wrong for any number of cycles. No task takes more than 5
+seconds.
 
 A cover task in each project reaches five cases: all four live paths on one
 slot at an allocation, two paths on every used slot, a count falling
@@ -2359,22 +2231,17 @@ of a stage whose previous write is still in its PE cycle, which the
 sequencer allows only for the op after a rate-0 leaf. They are reached at
 steps 3 to 7 in the unit harness and 6 to 12 in the frame slice.
 
-``make formal`` runs the 10 sby tasks one after the other, each with a limit
-of 300 seconds, then builds and runs ``tb_pe_ptr``. The whole target takes
-30 to 50 seconds on two cores, and no task takes more than 5 seconds. It
-fails unless every task reports PASS, so a failed, undecided or timed-out
-proof fails the target.
-
 Simulation
 ^^^^^^^^^^
 
 ``tb_pe_ptr`` drives the unit harness for 200,000 cycles with random legal
 inputs, including occasional resets, and the concurrent form of every
-property of ``fth_pe_ptr_check`` is checked on every cycle. At seed 1 there
-are 122,542 allocations. Of these, 25,678 have paths that move, 643 have two
-paths on every used slot and 6,782 have all four paths on one slot. There are
-91,710 checked reads and 122,534 checked writes. The testbench fails if
-either sharing case, reads or writes are not reached.
+property of ``fth_pe_ptr_check`` is checked on every cycle. At seed 1
+(``make formal``) there are 122,542 allocations. Of these, 25,678 have paths
+that move, 643 have two paths on every used slot and 6,782 have all four
+paths on one slot. There are 91,710 checked reads and 122,534 checked
+writes. The testbench fails if either sharing case, reads or writes are not
+reached.
 
 The proof-size engine testbench (``make test-engine_proof``) binds
 ``fth_pe_ptr_check`` into the pointer units of both frames and
@@ -2386,53 +2253,54 @@ fails.
 Planted faults
 ^^^^^^^^^^^^^^
 
-We applied each fault below to a copy of the RTL. Every group ran alone as a
-bounded check of 12 steps in the unit harness and 16 steps in the frame
-slice, without the count invariant in the other groups. The concurrent form
+Each fault below was applied by hand to a copy of the RTL and run against
+the sby groups and the SVA testbenches. No script in the repository applies
+them. In the unit harness the tasks ran with the settings of ``make
+formal``. A fault that the induction leaves undecided was then run as a
+bounded check of 12 steps. The frame slice ran bounded checks of 16 steps
+without the count invariant in the other groups, and the concurrent form
 ran in ``tb_pe_ptr`` for the faults in ``fth_pe_ptr`` and in the proof-size
-engine testbench for the faults in ``fth_pe_seq``, with no limit on the
-number of errors.
+engine testbench for those in ``fth_pe_seq``, with no limit on the number
+of errors. A bounded check stops at its first failing step, so a column
+lists the properties that fail at that step.
 
-==  ==========  ===============================  ====================  ====================
-id  file        fault                            failed in sby         failed in simulation
-==  ==========  ===============================  ====================  ====================
-F1  fth_pe_ptr  every slot counts as free        a_alloc_from_free,    the same and
-                                                 a_alloc_distinct,     a_write_owned
+The unit-harness column is of today's ``fth_pe_ptr``, which forms one
+allocation for every stage and writes the row of the stage of the
+instruction. The frame-slice and simulation columns were run on an earlier
+form of ``fth_pe_ptr`` that formed one allocation for the stage of the
+instruction alone, and they have not been repeated on today's form.
+
+==  ==========  ===============================  ===========================  ======================  ====================
+id  file        fault                            failed in the unit harness   failed in the frame     failed in simulation
+                                                                              slice (earlier form)    (earlier form)
+==  ==========  ===============================  ===========================  ======================  ====================
+F1  fth_pe_ptr  every slot counts as free        owner and free groups:       owner and free groups   a_alloc_from_free,
+                                                 a_alloc_from_free,                                   a_alloc_distinct,
+                                                 a_alloc_distinct,                                    a_alloc_ascending,
+                                                 a_alloc_ascending                                    a_write_owned
+F2  fth_pe_ptr  the highest sharer keeps the     owner and free groups:       owner and free groups   a_alloc_keeper,
+                slot                             a_alloc_keeper,                                      a_alloc_from_free,
+                                                 a_alloc_from_free,                                   a_alloc_ascending
                                                  a_alloc_ascending
-F2  fth_pe_ptr  the highest sharer keeps the     a_alloc_keeper,       the same
-                slot                             a_alloc_from_free,
-                                                 a_alloc_ascending
-F3  fth_pe_ptr  every moving path gets the       a_alloc_distinct,     the same and
-                first free slot                  a_alloc_ascending     a_write_owned
-F4  fth_pe_ptr  counts after an allocation come  a_count_exact,        the same
-                from the old pointers            a_write_owned,
-                                                 a_read_referenced,
-                                                 a_live_referenced
-F5  fth_pe_ptr  a leaf end keeps the old counts  a_count_exact,        the same and
-                                                 a_free_suffices,      a_write_owned
-                                                 a_alloc_from_free,
-                                                 a_alloc_distinct
-S1  fth_pe_seq  a beat writes the old pointers   a_write_own_slot      a_write_own_slot
+F3  fth_pe_ptr  every moving path gets the       owner and free groups:       owner and free groups   a_alloc_distinct,
+                first free slot                  a_alloc_distinct,                                    a_alloc_ascending,
+                                                 a_alloc_ascending                                    a_write_owned
+F4  fth_pe_ptr  counts after an allocation come  undecided at depth 4 (a      owner, read and count   a_count_exact,
+                from the old pointers            failure of ``make            groups, the read group  a_write_owned,
+                                                 formal``), bounded check     with a_live_referenced  a_read_referenced,
+                                                 fails at step 4:             alone                   a_live_referenced
+                                                 a_count_exact,
+                                                 a_write_owned
+F5  fth_pe_ptr  a leaf end keeps the old counts  a_count_exact in all four    owner, free and count   a_count_exact,
+                                                 groups                       groups                  a_free_suffices,
+                                                                                                      a_alloc_from_free,
+                                                                                                      a_alloc_distinct,
+                                                                                                      a_write_owned
+S1  fth_pe_seq  a beat writes the old pointers   not in this harness          a_write_own_slot        a_write_own_slot
                 of the child stage
-S2  fth_pe_seq  a beat reads through the last    a_read_own_slot,      a_read_own_slot,
-                allocated slots                  a_read_referenced     a_read_referenced
-==  ==========  ===============================  ====================  ====================
-
-These faults were first planted in ``fth_pe_ptr`` when it formed one
-allocation for the stage of the instruction. It now forms one for every
-stage and writes the row of that stage. We planted F1 to F5 again in that
-form, in the unit harness only, with the task settings of ``make formal``.
-F1, F2 and F3 fail the owner and free groups, each with the properties of
-the table above, and F5 fails ``a_count_exact`` in all four groups. F4 ends
-undecided at the proof depth of 4, which ``make formal`` also reports as a
-failure, and a bounded check of 12 steps fails it at step 4 with
-``a_count_exact`` and ``a_write_owned``. The frame slice and the
-simulation columns were not run again for the new form.
-
-A bounded check stops at its first failing step, so the sby column lists the
-properties that fail at that step in the unit harness. F1 to F5 fail the
-same groups in the frame slice. There the first failing step of F4 in the
-read group shows only ``a_live_referenced``.
+S2  fth_pe_seq  a beat reads through the last    not in this harness          a_read_own_slot,        a_read_own_slot,
+                allocated slots                                               a_read_referenced       a_read_referenced
+==  ==========  ===============================  ===========================  ======================  ====================
 
 Limits
 ^^^^^^
@@ -2483,10 +2351,6 @@ below. Two checkers are bound into the RTL:
 
 Properties
 ^^^^^^^^^^
-
-Each property is written twice in its checker, as a clocked assertion of
-one boolean for sby under ``FORMAL``, and otherwise as a concurrent
-assertion with an implication and a message.
 
 =====================  ========  ===============================================
 property               group     holds when
@@ -2573,10 +2437,10 @@ asserts the rule itself, its assertion is named.
 The bounds follow from these figures. A status in flight posts at most 9
 cycles after its take (up to 3 cycles to issue, up to 4 to the done, one to
 post). A waiting status can find the other ring's status in flight and then
-lose one alternation to it, so it waits at most 19 cycles. We did not check that either bound is
-reached. A ring of SIZE 0
-is always full under the specification's fullness rule, so its statuses
-never post. The bound applies to rings with room.
+lose one alternation to it, so it waits at most 19 cycles. Whether either
+bound is reached is not checked. A ring of SIZE 0 is always full under the
+specification's fullness rule, so its statuses never post. The bound applies
+to rings with room.
 
 Depth and run time
 ^^^^^^^^^^^^^^^^^^
@@ -2593,10 +2457,6 @@ waiting, both rings waiting on a held status, and a search status waiting on
 a full ring. The last is reached at step 35, after the log RAM scrub and 16
 log entries. The task takes about 25 seconds.
 
-``make formal`` runs these 5 tasks after the 10 pointer-safety tasks, then
-builds and runs both SVA testbenches. The whole target took 105 seconds on
-one core with a second job running beside it. It fails unless every task reports PASS.
-
 Simulation
 ^^^^^^^^^^
 
@@ -2606,21 +2466,22 @@ random statuses, the write engine answers within the progress bounds with
 5 to 45 % failed writes, software frees slots and pops the log at rates
 redrawn every 5,000 cycles, and the other log ports fill the log in some of
 those periods. Rings of 2 to 8 entries are set up after each reset, and
-resets come at random. At seed 1 there are 8,611 search and 11,554 encode
-statuses, 4,169 failed writes of which 2,030 were held, 2,968 lap wraps and
-46,501 cycles of a search status waiting on a full ring. The testbench fails
-if a failed write, a held status, a wrap or a full-ring wait is not
-reached. The run takes under a second.
+resets come at random. At seed 1 (``make formal``) there are 8,611 search
+and 11,554 encode statuses, 4,169 failed writes of which 2,030 were held,
+2,968 lap wraps and 46,501 cycles of a search status waiting on a full ring.
+The testbench fails if a failed write, a held status, a wrap or a full-ring
+wait is not reached. The run takes under a second.
 
 Planted faults
 ^^^^^^^^^^^^^^
 
-We applied each fault below to a copy of the RTL, with ``a_writer_tracked``
-removed from the copy of the checker so that it does not mask the group's
-own properties. Each group that the fault should break ran as a bounded
-check of 40 steps, and ``tb_job_stat`` ran at seed 1 with no limit on the
-number of errors. A bounded check stops at its first failing step, so the
-sby column lists the properties that fail there.
+Each fault below was applied by hand to a copy of the RTL, with
+``a_writer_tracked`` removed from the copy of the checker so that it does not
+mask the group's own properties. No script in the repository applies them.
+Each group that the fault should break ran as a bounded check of 40 steps,
+and ``tb_job_stat`` ran at seed 1 with no limit on the number of errors. A
+bounded check stops at its first failing step, so the sby column lists the
+properties that fail there.
 
 ===  ============  =====================================  ====================  ===========================
 id   file          fault                                  failed in sby         failed in simulation
@@ -2652,6 +2513,8 @@ K16  fth_dma_stat  a status is taken in any state         a_take_idle           
 K17  fth_dma_stat  the data beat is never dropped         a_data_once           the same and a_post_bound
 K18  fth_dma_stat  SSR_PROD advances at the take          a_post_once,          the same
                                                           a_slot_held
+K19  fth_csr_log   the holding register is rewritten at   none                  none
+                   every push
 K20  fth_csr_log   the log counts as full at 15 entries   a_hold_full           the same
 K21  fth_csr_log   a new failed status is logged from     a_status_logged       the same
                    the holding register
@@ -2660,11 +2523,10 @@ K22  fth_dma_stat  the search request is sent to the      a_logged_whole        
 ===  ============  =====================================  ====================  ===========================
 
 Every property fails on at least one fault. ``a_hold_kept`` fails only in
-simulation (K03), because no bounded check of K03 got past
-``a_held_blocks``. A fault that rewrites the holding register at every push
-(K19) fails nothing. It cannot change the register in this harness, because
+simulation (K03), because no bounded check of K03 gets past
+``a_held_blocks``. K19 fails nothing and is equivalent in this harness:
 while a status is held no status is taken, so the status offered to the log
-is the held one.
+is the held one, and rewriting the register with it changes nothing.
 
 Limits
 ^^^^^^
@@ -2696,12 +2558,11 @@ code. The status path proof above takes it from there to the producer index
 of ESR. The same properties run as SVA in Verilator on the whole encode
 path.
 
-The proof is split at the header port. One induction over both units, with
-a record of every held job in the checker, did not finish within 300
-seconds, and the fth_rm half with such records did not finish within 240
-seconds, so that half follows one watched job instead. Each half is proved
-with the other unit's outputs free. The headers seen by the fth_rm half
-follow rules that the header half proves.
+The proof is split at the header port, because an induction over both units
+with a record of every held job does not finish within the task limit. Each
+half is proved with the other unit's outputs free, and the fth_rm half
+follows one watched job instead of every held job. The headers seen by the
+fth_rm half follow rules that the header half proves.
 
 Harness
 ^^^^^^^
@@ -2710,13 +2571,12 @@ Harness
 shipped build, wired as in ``fth_top``. Nothing is resized. The job and
 payload ports, the mask port of fth_frz, coded-bit TREADY, status READY,
 ENC_ABORT and the cycle counter are free inputs. Two checkers are
-instantiated in the harness and read the units' registers by hierarchical
-name:
+instantiated in the harness and read the units by hierarchical name:
 
 - ``fth_enc_job_check`` follows the job table and the payload intake of
   fth_enc. It keeps a record of the TAG, failed read, legality (from the
-  legal set of ``standard.rst``, written apart from fth_enc), payload memory
-  error and abort of every held job, indexed by ring index.
+  legal set of the Standard sources document, written apart from fth_enc),
+  payload memory error and abort of every held job, indexed by ring index.
 - ``fth_enc_rm_check`` follows the header queue, the shape stage, the
   output queue, the drain and the status register of fth_rm. It counts
   headers and statuses modulo 16 and keeps the ring index, TAG and code of
@@ -2756,10 +2616,6 @@ stage of fth_enc is kept, because its done pulse completes a payload.
 
 Properties
 ^^^^^^^^^^
-
-Each property is written twice in its checker, as a clocked assertion of
-one boolean for sby under ``FORMAL``, and otherwise as a concurrent
-assertion with an implication and a message.
 
 =====================  ======  ================================================
 property               task    holds when
@@ -2827,20 +2683,17 @@ Depth and run time
 ^^^^^^^^^^^^^^^^^^
 
 The header and offer tasks are full proofs by k-induction (sby ``prove``
-mode) with depth 4, and both also close at depth 2. The cover task reaches five cases within 30
-steps: a frame dropped before its first beat (step 9), a JOB_OK header that
-ends JOB_ABORTED (step 10), an abort in mid-frame (step 10), a failed header
-whose status leaves while a frame streams (step 14), and both queues of
-fth_rm full (step 28). Covers of fth_enc are not written.
+mode) with depth 4, and both also close at depth 2. The cover task reaches
+five cases within 30 steps: a frame dropped before its first beat (step 9),
+a JOB_OK header that ends JOB_ABORTED (step 10), an abort in mid-frame (step
+10), a failed header whose status leaves while a frame streams (step 14), and
+both queues of fth_rm full (step 28). Covers of fth_enc are not written.
 
-``make formal`` runs the three tasks of ``dv/formal/enc.sby`` and then
-builds and runs ``tb_enc_job`` (target ``formal-enc``) before the other
-projects, each task with a limit of 300 seconds. It fails unless every task
-reports PASS and the testbench passes. On a machine shared with other jobs
-(load average about 20 on 8 cores), ``make formal-enc JOBS=2`` took 204
-seconds: 64 for the header task, 23 each for the offer and cover tasks,
-about 80 for the Verilator build and 8 for the run. The whole
-``make formal JOBS=2`` took 312 seconds under the same load.
+``make formal-enc`` runs the three tasks of ``dv/formal/enc.sby`` and then
+builds and runs ``tb_enc_job``. On a machine shared with other jobs (load
+average about 20 on 8 cores), ``make formal-enc JOBS=2`` took 204 seconds:
+64 for the header task, 23 each for the offer and cover tasks, about 80 for
+the Verilator build and 8 for the run.
 
 Simulation
 ^^^^^^^^^^
@@ -2865,11 +2718,13 @@ with the abort flag among 64,866 coded-bit beats.
 Planted faults
 ^^^^^^^^^^^^^^
 
-We applied each fault below to a copy of the RTL, with ``a_enc_tracked``
-and ``a_rm_tracked`` removed from the copy of the checkers, and ran the
-task that should catch it as a bounded check from reset (sby ``bmc`` mode).
-A bounded check stops at its first failing step, so the sby column lists
-the properties that fail there.
+Each fault below was applied by hand to a copy of the RTL, with
+``a_enc_tracked`` and ``a_rm_tracked`` removed from the copy of the
+checkers, and the task that should catch it ran as a bounded check from
+reset (sby ``bmc`` mode) of 16 steps (26 for E4) with a limit of 400
+seconds. No script in the repository applies them. A bounded check stops at
+its first failing step, so the sby column lists the properties that fail
+there.
 
 ===  ============  ====================================  ======  ==================  ====================
 id   file          fault                                 task    failed in sby       failed in simulation
@@ -2906,16 +2761,14 @@ R7   fth_rm_drain  a failed header's record is not       offer   a_rm_jobs_held 
                    popped from the output queue                  (step 9)
 ===  ============  ====================================  ======  ==================  ====================
 
-Each check was set to 16 steps (26 for E4) with a limit of 400 seconds on
-a loaded machine. The checks of E2, E3 and E4 reached step 14 within the
-limit and found nothing. Payload beats
-are held off for the 18 cycles of the payload RAM scrub after reset, so no
-legal job with a payload reaches its header within 14 steps, and E2, E3 and
-E4 need such a job. We ran the SVA testbench for those three faults, each
-with the tracking assertions removed and no limit on the number of errors.
-With ``a_enc_tracked`` kept, the bounded check stops at step 3 on E2 and E3,
-whose table entries differ from the checker's records as soon as such a job
-is taken.
+The checks of E2, E3 and E4 reach step 14 within the limit and find
+nothing. Payload beats are held off for the 18 cycles of the payload RAM
+scrub after reset, so no legal job with a payload reaches its header within
+14 steps, and E2, E3 and E4 need such a job. They were therefore run in the
+SVA testbench, each with the tracking assertions removed and no limit on the
+number of errors. With ``a_enc_tracked`` kept, the bounded check stops at
+step 3 on E2 and E3, whose table entries differ from the checker's records
+as soon as such a job is taken.
 
 R6 survives, and we keep it as a survivor by reasoning. The job that leaves
 the shape stage in the pulse cycle is pushed into the output queue in the
@@ -2965,8 +2818,8 @@ posts the status after the last write response. We check this with the same
 properties in three SymbiYosys harnesses and in a random Verilator testbench.
 
 Unlike the two proofs above, the SymbiYosys part is mostly a set of bounded
-checks. The free harness leaves every neighbour free and is checked to
-12 steps for the intake group and 14 for the others. That reaches the first
+checks. The free harness leaves every neighbour free and is checked to 12
+steps for the intake group and 16 for the others. That reaches the first
 records and dispatches of a batch but no complete legal batch. The batch
 harness takes one batch at a time, with one hypothesis and one engine, and
 is checked to 26 steps. That holds a complete legal batch decoded by an
@@ -2976,16 +2829,16 @@ hypotheses and two engines are therefore checked over whole batches only by
 the testbench. The exception is a_take_kept, which the take task proves for
 all time at the shipped size (see "Take proof" below).
 
-For the other properties we tried two ways to an unbounded result and
-neither decided. ``abc pdr``
-ran for up to 12 minutes on the intake and record groups of the free
-harness, and for 8 minutes on the complete group with one batch at a time,
-one engine and one table beat. Proving them by k-induction would need
-invariants that tie the slot, dispatch, record and summary pipelines and the
-stand-ins to the checker. We wrote such invariants only for a_take_kept, whose cone
-holds neither the record nor the summary pipeline. With ``bmc3`` alone the solver time grows by 1.4
-to 2 times per step, so the batch harness and the signal-correspondence
-pass below are what make 26 steps possible within the limit of a task.
+The other properties have no unbounded result. ``abc pdr`` does not decide
+the intake and record groups of the free harness within 12 minutes, nor the
+complete group with one batch, one engine and one table beat within 8.
+Proving them by k-induction would need invariants that tie the slot,
+dispatch, record and summary pipelines and the stand-ins to the checker,
+and such invariants exist only for a_take_kept, whose cone holds neither
+the record nor the summary pipeline. With ``bmc3`` alone the solver time
+grows by 1.4 to 2 times per step, so the batch harness and the
+signal-correspondence pass below are what make 26 steps possible within the
+limit of a task.
 
 Harness
 ^^^^^^^
@@ -3055,10 +2908,6 @@ from reset, so a pass of the check means what it would mean without it.
 
 Properties
 ^^^^^^^^^^
-
-Each property is written twice in the checker, as a clocked assertion of one
-boolean for sby under ``FORMAL`` and otherwise as a concurrent assertion with
-an implication and a message.
 
 ==================  ========  ==================================================
 property            group     holds when
@@ -3235,25 +3084,20 @@ An abort and a skip in the skip register stop the slot. By a_disp_ok the
 hypothesis had its CAND_OK, so a_ok_once leaves no LLR error event for it,
 and its ``sibling_found_r`` bit is clear, so no earlier detection drops it.
 The invariants and a_take_kept are inductive in one step, which sby runs as
-depth 2. Bitwuzla proves them in about a minute. Yices ran for 10 minutes
-without an answer on an earlier form of the task at this size, before the
-stand-in fix below, and it takes about 10 seconds at the search proof size
-with two engines.
+depth 2. Bitwuzla proves them in about a minute.
 
 The take_cover task runs the same harness and reaches a take at step 12 and
 a requeue at step 13, so the assumed rule still lets hypotheses run and come
-back. It first showed that the free harness at the shipped size allowed no
-candidate event at all, because the stand-in compared the index with
-MAX_CANDS cut to the six bits of CAND_W. The bound is now compared at
-CAND_CNT_W bits, which changes nothing at the proof sizes.
+back, and the fth_llr stand-in lets candidate events through at the shipped
+size.
 
 Depth and run time
 ^^^^^^^^^^^^^^^^^^
 
 The bounded tasks run ``bmc3`` after ``scorr``, the cover tasks run smtbmc
-with yices, and the take task runs smtbmc with bitwuzla. The CI run
-(``make formal-srch``) takes every task but the batch cover, which
-``make formal-srch-batch`` runs outside CI with a limit of 900 seconds.
+with yices, and the take task runs smtbmc with bitwuzla. ``make
+formal-srch`` runs every task but the batch cover, which ``make
+formal-srch-batch`` runs outside CI with a limit of 900 seconds.
 
 ===========  =======  ========================  =====  ========================  ========
 task         harness  groups                    depth  reaches (step)            time
@@ -3277,30 +3121,19 @@ take_cover   take     cover points              14     take 12, requeue 13      
 A bounded depth of N covers steps 0 to N-1 from reset. The batch row's
 steps are those of the batch cover, which runs the same harness under more
 rules. The take row's depth is that of the induction, and its proof holds
-for every step. The groups and cover tasks went from depth 14 to 16 with the result
-registers of ``fth_srch_rec``, because the first held result appears at step
-14. The batch harness has one engine and one hypothesis and never holds a
-result. In one run of ``make formal-srch`` at depth 16, beside other jobs,
-the groups task took 50 seconds and the cover task 28.
+for every step. The groups and cover tasks run to depth 16, because the
+first held result of ``fth_srch_rec`` appears at step 14. The batch harness
+has one engine and one hypothesis and never holds a result.
 
-The times of the CI tasks are the range over the five runs of
-``make formal-srch`` made by ``make formal-srch-faults`` in which every task
-passed (F1, F3, F7, F11, F12). They ran two at a time on a machine that
-other jobs loaded to about 15 on 8 cores, and the four tasks took 323 to
-399 seconds together, more than the five minutes we aim at. In one run of
-``make formal-srch`` alone under a load of 20 to 32 with the memory nearly
-full, the intake task hit its limit of 300 seconds and the check failed.
-Its AIGER export alone took 265 seconds of wall time for 62 seconds of
-processor time. In that run the groups task took 84 seconds, the batch task
-259, and the cover task stalled at step 10 and was stopped at its limit.
-Run again alone at a load of about 24, the intake task passed in 273
-seconds, close to its limit, and the cover task in 27. The search tasks
-therefore do not meet the five minutes on a heavily loaded machine, and
-the intake task can time out there. The tasks of the previous harness took about 140 seconds together
-at a load of 15. The batch cover took 342 seconds in one run of
-``make formal-srch-batch`` beside another solver. The take rows come from
-two later runs of ``make formal-srch`` at a load of about 20, in which the
-six CI tasks took 253 and 221 seconds together.
+The time column gives ranges over runs of ``make formal-srch`` and ``make
+formal-srch-faults`` beside other jobs, at loads of about 15 to 20 on 8
+cores. In two runs of ``make formal-srch`` at a load of about 20 the six CI
+tasks took 221 and 253 seconds together. The batch cover took 342 seconds in
+one run of ``make formal-srch-batch`` beside another solver. On a heavily
+loaded machine (load 20 to 32, memory nearly full) the intake task can
+reach its limit of 300 seconds and fail, mostly in its AIGER export, and it
+has passed in 273 seconds at a load of about 24. ``make ci`` gives every
+task 900 seconds.
 
 Simulation
 ^^^^^^^^^^
@@ -3328,13 +3161,14 @@ of an LLR error drop, a take in the cycle a detection is taken, a dispatch
 waiting in the drop cycle of a skip, a withdrawn dispatch and a skipped
 sibling.
 
-A drop of the very hypothesis that an engine takes could not be driven, and
+A drop of the very hypothesis that an engine takes cannot be driven, and
 the take task proves that it cannot occur (see "Take proof"). SRCH_ABORT
-stops dispatch from the next cycle, which is the one that starts its drops. A skip stops dispatch in the
-cycle of its drop and the cycle before. A hypothesis is ready only after
-its candidate's CAND_OK, after which fth_llr sends no other event for that
-candidate. A requeued hypothesis whose sibling has detected is dropped in
-the cycle it turns pending, before its program use makes it ready.
+stops dispatch from the next cycle, which is the one that starts its drops.
+A skip stops dispatch in the cycle of its drop and the cycle before. A
+hypothesis is ready only after its candidate's CAND_OK, after which fth_llr
+sends no other event for that candidate. A requeued hypothesis whose
+sibling has detected is dropped in the cycle it turns pending, before its
+program use makes it ready.
 
 A dispatch of a hypothesis that has stopped pending is a real case, because
 the pick is a cycle old. After a skip, the sibling that waited in the
@@ -3353,8 +3187,14 @@ come on a quarter of the batches, and host aborts, requeues (5 or 25 % of
 results), LLR and memory errors, write errors and compile errors come at
 rates redrawn every 5,000 cycles, with resets at random. The testbench fails
 if no accepted batch, abort, deadline, requeue, held result, flush or LLR
-error is seen,
-or if a batch still owes its status after the drain.
+error is seen, or if a batch still owes its status after the drain.
+
+``make formal-srch`` runs the testbench twice. At seed 1 the error log port
+takes every entry at once. At seed 2 ``+log_stall`` stalls it at random,
+which lets a LOG_ECC entry of ``fth_srch_accept`` wait for the log while
+later batches fail validation. ``a_log_held`` of ``fth_srch`` then checks
+that the waiting entry keeps the sequence number of its own batch. Seeds 4,
+6, 8 and 10 with the stall also pass, run outside the make target.
 
 At seed 1 the race cases give one take beside SRCH_ABORT, one beside an LLR
 error drop and one beside a detection, one dispatch waiting at a skip, 11
@@ -3363,21 +3203,19 @@ statuses, 3,026 of them of batches that took a slot, with 270 JOB_ABORTED
 and 396 JOB_DEADLINE. There are 3,871 dispatches, 4,085 records, 455 requeue
 results, 859 results stored in a result register, 739 flushes and 460 LLR
 or memory error events, across 5 resets, and no batch is left open for the
-drain. Every property holds, and seed 2 with the stalled error log passes
-as well (``make formal-srch``).
+drain. Every property holds in both runs.
 
 Planted faults
 ^^^^^^^^^^^^^^
 
 ``make formal-srch-faults`` applies each fault of
-``dv/formal/srch_faults.tsv`` to a copy of the tree and runs
-``make formal-srch`` there, so every fault meets the CI tasks and both
-testbench runs. The table gives the first failure of each in a run made
-before the two take tasks joined the target, and its F1 row gives the
-result of the take task (see below). A bounded task
-stops at its first failing step, and a testbench run at its first error, an
-RTL assertion where one fires before the checker. F11 to F14 were added to
-show that the three race properties catch a race once it can happen.
+``dv/formal/srch_faults.tsv`` to a copy of the tree and runs ``make
+formal-srch`` there, so every fault meets the CI tasks and both testbench
+runs. The table gives the first failure of each in the last run of every
+fault, with ``FORMAL_LIMIT=900`` for all but F1 and F6. A bounded task stops
+at its first failing step, and a testbench run at its first error, an RTL
+assertion where one fires before the checker. F11 to F14 show that the
+three race properties catch a race once it can happen.
 
 ===  ===============  ======================================  ===============================  ==================
 id   file             fault                                   bounded check                    simulation
@@ -3421,31 +3259,19 @@ F16  fth_srch_rec     a held result is lost a cycle after it  none              
                       is stored
 ===  ===============  ======================================  ===============================  ==================
 
-With the result registers of fth_srch_rec, the groups task went to depth 16,
-and we ran ``make formal-srch-faults`` again for every fault, with
-``FORMAL_LIMIT=900`` for all but F1 and F6, two or three faults at a time on
-a machine loaded to between 5 and 19. F11 and F12 now fail
-a_take_kept at step 15 of the groups task, where depth 14 missed them, and
-the other rows are unchanged. In the F1 run the batch task reached its
-300-second limit at step 24 without a failure, and its other tasks passed.
-F16 loses a held result, which no bounded property sees, and ``a_held_kept``
-of fth_srch_rec fires first in simulation. We did not run it without that
-assertion.
+In the F1 run the batch task reached its 300-second limit at step 24
+without a failure, and its other tasks passed.
 
-The edits of F1 to F10 were written anew from their descriptions for this
-run, so each may differ in detail from the fault of the first run. Against
-that run, the batch task now kills F2, F5 and F8, which no bounded check
-reached before, and the directed race cases kill F7. F3 fails no bounded
-property, because a requeued hypothesis that never pends again leaves its
-batch without a status, which only the drain of the testbench sees.
-``a_requeue_pending`` of fth_srch_slot fires first.
+F3 fails no bounded property, because a requeued hypothesis that never
+pends again leaves its batch without a status, which only the drain of the
+testbench sees. ``a_requeue_pending`` of fth_srch_slot fires first.
 
 F7 is caught by the detection cases that open the engines late. Run on past
 the first error (``+verilator+error+limit``), seed 1 also fails
 a_dispatch_pending, a_frame_kept, a_record_once and a_summary_once. The
 bounded tasks miss it, because a skip needs two sibling hypotheses and a
 detection, which the free harness reaches only after 14 steps and the batch
-harness never. At depth 16 the groups task still misses it.
+harness never. The groups task at depth 16 still misses it.
 
 F1 removes the mask that keeps a hypothesis taken by an engine out of the
 drops of the same cycle, and it is equivalent to the real slot. The take
@@ -3469,31 +3295,21 @@ cycle an abort drops it, and F14 adds F7, so a dropped hypothesis is
 offered as well. Both fail their race property at step 12 in the bounded
 tasks.
 
-We ran the take task by hand on copies with F1, F11, F12 and F13. F1 passes,
-and the other three fail its induction step at a_take_kept. An induction
-failure is no trace from reset, but with its base case deepened to 14
-steps the take task on the F13 copy fails a_take_kept at step 12.
+F16 loses a held result, which no bounded property sees, and ``a_held_kept``
+of fth_srch_rec fires first in simulation. It has not been run without that
+assertion.
 
-Findings
-^^^^^^^^
-
-With the error log port stalled at random, ``a_log_held`` of ``fth_srch``
-failed in ``tb_srch_job +log_stall`` at seed 2, after about 146,000 cycles,
-and seeds 4, 6, 8 and 10 failed the same way. A table memory error makes
-``fth_srch_accept`` offer a LOG_ECC entry, and while it waited for the log, a
-later batch that failed validation overwrote the sequence number of the
-waiting entry, so the log named the wrong batch. ``decide_fail`` waits only
-while the waiting entry's own kind of failure is pending, but ``log_seq_r``
-was loaded on every failed decision. It is now loaded only with the entry
-itself, and seeds 2, 4, 6, 8 and 10 pass with the stall. ``make formal`` runs
-the testbench at seed 1 with the entry taken at once and at seed 2 with the
-stall.
+The take task was also run by hand, outside the make target, on copies
+with F1, F11, F12 and F13. F1 passes, and the other three fail its induction
+step at a_take_kept. An induction failure is no trace from reset, but with
+its base case deepened to 14 steps the take task on the F13 copy fails
+a_take_kept at step 12.
 
 Equivalence of the partial-sum split
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When the stages of ``fth_pe_psum`` were moved into ``fth_pe_psum_stage``, we
-checked once, outside ``make``, that the module is unchanged at its ports.
+The stages of ``fth_pe_psum`` sit in ``fth_pe_psum_stage``. We checked once,
+outside ``make``, that this split left the module unchanged at its ports.
 Yosys read the module before the split (gold) and after it (gate) with
 ``read_slang -D SYNTHESIS`` and flattened both. Every name except the ports
 and the register outputs was hidden, and the instance name ``u_stage`` was
@@ -3513,57 +3329,78 @@ At list size 8 the cells are the 64 bits of ``o_beta`` and 6,344 register
 bits, which are every sum and pointer flop. The registers are matched by
 name, so the proof covers them bit for bit, the pointer reset included. A
 copy of the gate with an OR in place of the XOR of the Comb left 12 cells
-unproven at the proof size.
-
-eqy on the same pair at the proof size ran 13 minutes and left 37 of 409
-partitions unproven, so we did not rely on it. The failed partition we
-looked at takes a G sum of stage 0 as a free input in the gold, where the
-gate computes it from the registers.
+unproven at the proof size. The script of this check is not in the
+repository, so it is not repeated when ``fth_pe_psum`` changes.
 
 Mutants
 -------
 
-``make mutants`` applies each deliberate test bug of
-``dv/mutants/mutants.tsv`` to a copy of the tree and runs its unit test, and
-``make mutants-ci`` runs the rows of the units listed in
-``dv/mutants/ci_units.txt``.
+``dv/mutants/mutants.tsv`` holds the mutant table, one deliberate test bug
+per row, with its id, unit, kind (control or data), file, line, old text,
+new text, the test that must catch it and a waiver. ``make mutants`` applies
+each row to a copy of the tree and runs its test, and ``make mutants-ci``
+runs the rows of the units listed in ``dv/mutants/ci_units.txt``. That list
+holds all twelve units, so CI runs every row.
 
+Table rules
+~~~~~~~~~~~
 
-Two mutants of the fth_rm and fth_ras shares survived their unit tests on the
-first run. We settled one by an equivalence proof and the other with a new
-test case. The table holds two waivers, M02 and M24, because neither an eqy
-proof nor a test can settle them. Both are equivalent only in the context of
-the unit, not at the ports of the module they change, and eqy compares a
-module at its ports in every cycle.
+- ``dv/mutants/draw.py`` draws a unit's rows with ``shuf`` from the lines of
+  its files that hold an operator of its fixed list and are neither
+  comments, declarations nor assertion code. It takes half the rows of a
+  draw, rounded up, from control lines (lines that name a state, valid,
+  ready, count or similar signal) and the rest from data lines, and picks
+  the fault of each line as the first operator of a shuffled copy of the
+  list that the line holds. The seed is fixed (``fathom``), so a draw on
+  the same sources gives the same rows.
+- A unit's share joins the table and ``ci_units.txt`` when its own tests
+  first pass, and the share is committed before any of its rows runs.
+- A row leaves the table only if it does not build or its line is gone, and
+  a later draw only adds rows. When a line moves, the row keeps its text and
+  takes the new line number. M05 left when its line was removed and M14
+  when its line moved, and M32 and M26 were drawn in their place.
+- A row whose test does not fail is a survivor. It gets a new test or an
+  equivalence proof by eqy, and at most two rows are waived, each with its
+  reason in the table.
 
-We ran both rows in copies made by ``dv/mutants/run.sh``. Its builds hit the
-time limit on the loaded machine, so we finished the builds and ran the unit
-tests by hand in the same copies: ``make test-frz`` passes on M02 (seeds 1 and
-2) and ``make test-srch`` passes on M24 (seeds 1 and 2, ``dup_crc``
-included), so both mutants survive their tests.
+The table holds 30 rows over 12 units. Each draw rounds its control share
+up, so 19 rows are control and 11 are data.
 
-M02 lets the fth_frz_walk leave W_HEAD when either ``i_crc_ready`` or
-``advance`` is high, where the original needs both. Inside fth_frz both are
-always high in W_HEAD. A compile starts only while the walk is idle with an
-empty word FIFO, so ``advance`` holds. The CRC tables start with the mask and
-are ready about 44 cycles later, while the mask scan always takes 64 cycles,
-so ``i_crc_ready`` holds too. We ran eqy on ``fth_frz_walk`` with the
-original as gold and the mutant as gate, with the settings of the M30
-script. Partitioning the module took longer than our 40-minute limit on the
-shared machine, and the partition of ``state_r``, run alone, fails in the
-base case at step 3. A proof on the whole compiler would need an induction
-deeper than the 64-cycle scan, and we did not run one.
+Running
+~~~~~~~
 
-M24 loads the payload and CRC outputs of ``fth_srch_dil`` in every state
-except DIL_SHIFT. In the ``o_done`` cycle they still hold the value from before
-the last scan step, and one cycle later the final value. ``fth_srch_rec`` reads
-them only from the next cycle on, and starts no other deinterleave until its
-record is written, so records and detection inserts are unchanged. Its
-``o_data`` differs in the ``o_done`` cycle, while ``o_data_valid`` is low.
-We ran eqy on ``fth_srch_rec`` with the original as gold and the mutant as
-gate, with the settings of the M30 script. The whole run reached our
-15-minute limit with 179 of 1,313 partitions proved. The partition of
-``u_dil.o_payload``, run alone, fails in the base case at step 1.
+``dv/mutants/run.sh`` copies ``rtl``, ``dv`` and the Makefile into a folder
+per row and applies the row with ``apply.py``, which replaces the numbered
+line if it holds the old text, or else the one line of the file that does.
+It then runs ``make build-<test>`` and ``make test-<test>`` in the copy, each
+with a time limit (``MUTANT_TIMEOUT``, 900 seconds in ``make mutants`` and
+3,600 in ``make mutants-ci``). ``MUTANT_JOBS`` copies run at once, 4 in
+``make mutants``. In ``make mutants-ci`` one copy runs for every four
+``JOBS`` from eight up, and otherwise one. The first row of each test runs
+ahead of the others, so that later rows of that test find its unchanged
+objects in ccache. Each row ends as one of:
+
+==========  ============================================================
+result      meaning
+==========  ============================================================
+killed      the test fails
+proved      the test passes and the eqy script named by an
+            ``equivalent:`` waiver proves the copy equal to the original,
+            which is placed in ``gold/`` of the copy
+waived      the test passes and the row carries a ``waived:`` reason
+survived    the test passes with no waiver, or the eqy proof fails
+timeout     the build, test or proof reaches its limit
+nobuild     the copy does not build
+gone        the old text is not on the line
+==========  ============================================================
+
+The target passes only when every row is killed, proved or waived.
+
+Results
+~~~~~~~
+
+In the last whole ``make ci`` run (see "Run time in CI") ``make mutants-ci``
+ran all 30 rows: 27 killed, M30 proved equivalent, and M02 and M24 waived.
 
 M30 runs the bank loop of ``fth_rm_cw_store`` one pass past CW_BANKS. The
 extra pass reads claim and release bits out of range and writes state out of
@@ -3571,7 +3408,7 @@ range, and such a write is dropped. ``dv/mutants/eqy/m30_rm_cw_store.eqy``
 compares the original module (gold) with the mutated one (gate) in eqy, with
 no assumptions on the inputs, and sby proves every one of the 62 partitions
 by induction. The script uses the sby strategy because the sat strategy of
-eqy passed partitions whose registers differ, which sby reports as not
+eqy passes partitions whose registers differ, which sby reports as not
 equivalent.
 
 M31 stops ``fired_r`` from being set, so fth_ras can name a frame a second
@@ -3579,25 +3416,39 @@ time. That needs a frame that is still busy after ``i_restart_busy`` falls.
 fth_pe never does this, since its restart waits until every result has been
 taken, but the ports of fth_ras do not rule it out, and eqy finds the
 ``fired_r`` registers of the mutant not equivalent. The ``late_result`` case
-of ``make test-ras`` lets the engine model of engine 3 end its restart while
-the named frame's result is held by READY low for four watchdog limits, once
-for each frame, and checks that the frame is named once. The mutant gives a
-second pulse 36 cycles after the first and fails.
+of ``make test-ras`` kills it. It lets the engine model of engine 3 end its
+restart while the named frame's result is held by READY low for four
+watchdog limits, once for each frame, and checks that the frame is named
+once. The mutant gives a second pulse 36 cycles after the first.
 
-A waiver that begins with ``equivalent:`` names its eqy script, and
-``dv/mutants/run.sh`` runs that script in the mutant copy, with the original
-``rtl`` placed in ``gold/``. Such a row passes only when its unit test passes
-and eqy passes within the time limit. A failed, undecided or timed-out proof
-counts as a survivor.
+Waivers
+~~~~~~~
 
-We ran ``dv/mutants/run.sh`` on rows M27 to M31 alone:
+The two waivers are mutants that are equivalent only in the context of the
+unit, not at the ports of the module they change. eqy compares a module at
+its ports in every cycle, so it cannot prove them, and no test can reach the
+difference. Both survive their tests: ``make test-frz`` passes on M02 and
+``make test-srch`` on M24, each on seeds 1 and 2 (``dup_crc`` included), run
+by hand in the copies that ``run.sh`` made.
 
-=====  ====  ==========  ==================
-id     unit  test        result
-=====  ====  ==========  ==================
-M27    enc   test-enc    killed
-M28    enc   test-enc    killed
-M29    rm    test-rm     killed
-M30    rm    test-rm     proved equivalent
-M31    ras   test-ras    killed
-=====  ====  ==========  ==================
+M02 lets the fth_frz_walk leave W_HEAD when either ``i_crc_ready`` or
+``advance`` is high, where the original needs both. Inside fth_frz both are
+always high in W_HEAD. A compile starts only while the walk is idle with an
+empty word FIFO, so ``advance`` holds. The CRC tables start with the mask and
+are ready about 44 cycles later, while the mask scan always takes 64 cycles,
+so ``i_crc_ready`` holds too. eqy on ``fth_frz_walk``, with the original as
+gold and the mutant as gate and the settings of the M30 script, does not
+finish partitioning the module within 40 minutes, and the partition of
+``state_r``, run alone, fails in the base case at step 3. A proof on the
+whole compiler would need an induction deeper than the 64-cycle scan, and
+none has been run.
+
+M24 loads the payload and CRC outputs of ``fth_srch_dil`` in every state
+except DIL_SHIFT. In the ``o_done`` cycle they still hold the value from before
+the last scan step, and one cycle later the final value. ``fth_srch_rec`` reads
+them only from the next cycle on, and starts no other deinterleave until its
+record is written, so records and detection inserts are unchanged. Its
+``o_data`` differs in the ``o_done`` cycle, while ``o_data_valid`` is low.
+eqy on ``fth_srch_rec``, with the settings of the M30 script, reaches a
+15-minute limit with 179 of 1,313 partitions proved, and the partition of
+``u_dil.o_payload``, run alone, fails in the base case at step 1.
