@@ -1,0 +1,345 @@
+Fathom-SCL release 1.0
+======================
+
+Release 1.0 is the first release of Fathom-SCL. Its VERSION register reads
+0x00010000 (major 1, minor 0). It holds the whole block as the interface
+specification describes it: PDCCH blind search on four CRC-aided list-8
+decoders, the uplink encoder and rate matcher, the recovery logic and every
+port and register. The repository builds and tests on its own with the
+tools that the README names.
+
+Contents
+--------
+
+=================  ===========================================================
+folder             contents
+=================  ===========================================================
+``rtl/``           the RTL of every unit with one ``.f`` file list per build,
+                   and the simulation models of the ASAP7 macros with their
+                   bit-flip backdoor (``rtl/fth_mem_sim.f``)
+``dv/``            the unit and top-level testbenches, the transaction-level
+                   model, the proofs, the mutant table, the coverage setup,
+                   the vector and table generators and the committed vectors
+                   (``dv/tests/cases``)
+``syn/``           the OpenROAD flow config, the SDC and the synthesis,
+                   layout and elaboration scripts
+``sw/fth_regs.h``  the register map and memory formats for software
+``doc/``           interface specification, design notes, verification,
+                   standard sources, design review and these notes
+=================  ===========================================================
+
+The units are those of the design notes ("Units"): fth_csr, fth_dma, fth_llr,
+fth_frz, fth_srch, fth_pe with fth_path and fth_crc, fth_enc, fth_rm and
+fth_ras, joined in fth_top. PBCH combining, adaptive list size, an
+N = 1,024 decoder, clock gating of idle engines and a small-block encoder
+are later work and not part of this release.
+
+Builds
+~~~~~~
+
+=====================  ===================================  ===============================
+build                  configuration                        used by
+=====================  ===================================  ===============================
+fth_top                four engines, list size 8, decode N  lint, elab, every test, synth
+                       up to 512, encode N up to 1,024
+each unit alone        the shipped sizes, from its own      lint, elab, unit tests, synth,
+                       file list                            pnr
+fth_top_e1             fth_top with ``NUM_ENGINES = 1``     lint, elab, gate-level tests
+proof size             fth_path, fth_crc and fth_pe with    lint, elab, formal, the
+                       ``FTH_PROOF_SIZE`` (list size 4,     ``*_proof`` tests, layout of
+                       N = 16)                              the proof-size runs
+search proof size      fth_srch with                        ``make formal``
+                       ``FTH_SRCH_PROOF_SIZE``
+=====================  ===================================  ===============================
+
+The layout also uses a few reduced runs of ``syn/config.mk``, for example the
+fth_llr load ports with a window of four words. The design notes ("Runs")
+list them with what each leaves out.
+
+Sign-off runs
+-------------
+
+CI runs ``make ci`` (``.ci/run``). The CI results below are those of the last
+whole run, in a fresh clone on the RTL of this release (Fathom-SCL
+verification, "Run time in CI"). The other rows were run outside CI, each on
+the RTL that its row or its section of the notes names.
+
+=============================  =====  ============================================
+make target                    CI     last result
+=============================  =====  ============================================
+``make lint``                  yes    passed, 19 builds
+``make elab``                  yes    passed, 19 builds
+``make test-coverage``         yes    25 of 25 test targets passed
+``make coverage``              yes    100.0 % of lines, 99.4 % of branches, 10 of
+                                      10 cover points
+``make formal``                yes    every proof, cover and SVA run passed
+``make mutants-ci``            yes    27 killed, 1 proved equivalent (M30), 2
+                                      waived (M02, M24)
+``make formal-srch-batch``     no     the four batch statuses reached within 32
+                                      steps
+``make formal-srch-faults``    no     every planted fault caught but F1, which
+                                      the take proof shows equivalent
+``make synth``                 no     every unit meets 384 MHz at WC before
+                                      placement. fth_top with four engines has
+                                      not been run on the current engine RTL
+                                      (see Known issues)
+``make pnr``                   no     twelve runs pass, the others have not
+                                      finished (see Known issues)
+``make netlist-reset``         no     passed on the last ``fth_top_e1`` netlist
+``make netlist-test``          no     FAILED on the last ``fth_top_e1`` netlist
+                                      (see Known issues)
+``make netlist-rtl``           no     passed on the RTL before the engine's head
+                                      registers and the registered APB read
+``make test-powerup``          no     8 of 8 power-up seeds passed, on the RTL
+                                      before the queue entry reset of the engine
+``make enc-sweep``             no     5,000 of 5,000 random (A, E) bit-identical
+``make accuracy``              no     both targets met on the model (README,
+                                      Measured results)
+``make cycles``                no     872 cycles for the worst code, as the RTL
+``make vectors``               no     tables and vectors committed with their
+                                      generator
+=============================  =====  ============================================
+
+The figures of each run are in the README ("Measured results") and in the
+sections of the design and verification notes that the README names.
+
+Known issues
+------------
+
+No known fault of release 1.0 corrupts a result or hangs the block. The
+effect of the gate-level replay failure is not known, and the encoder's
+codeword stores can pass on a flop upset. Every other issue is a sign-off
+gap, a margin or a performance figure.
+
+==============================================  ==============================
+issue                                           effect on results
+==============================================  ==============================
+gate-level replay fails                         not known
+codeword stores of fth_enc and fth_rm           corruption under a flop upset,
+                                                no design fault
+fth_top with four engines not synthesized       neither
+layout unfinished                               neither
+logic without a layout run at its shipped size  neither
+fth_llr load ports in a run of their own        neither
+paths split between layout runs                 neither
+PE regrouping not built                         neither
+engine-bound throughput with the older frame    neither
+first
+load time bound of fth_llr                      neither, a late result at worst
+CI run time on two cores                        neither
+rate matcher below E = 128                      neither
+coverage points missed                          neither
+limits of the job-accounting proofs             neither
+search-side checks bounded                      neither
+false-alarm margin                              neither
+pointer-safety proof at N = 16                  neither
+two waived mutants                              neither
+==============================================  ==============================
+
+Gate-level replay
+~~~~~~~~~~~~~~~~~
+
+The replay of ``net_smoke`` on the ``fth_top_e1`` netlist (``make
+netlist-test``) fails, and we list it as a miss after two attempts at a fix.
+Every compared output equals the RTL's up to cycle 2,526, but AWVALID is X
+from cycle 2,527 and WVALID from 2,528, during the decode of the search
+batch. A trace outside the make targets followed the X from the CRC entry
+buffer of fth_crc through the node error, the sequencer and the result port
+to the record writer, with the entry bits coming from the never-written
+program word queue of the other frame and a second X from never-written LLR
+chunk flops. Clearing the queue entries at reset (the second attempt) left
+the failure exactly as it was, so the X reaches the buffer by another route.
+``make netlist-reset`` passes on the same netlist (Fathom-SCL verification,
+"Gate-level tests").
+
+Whether this can corrupt a result or hang the block is not known. What is
+known:
+
+- Power-up sweeps of the RTL over 3 to 32 seeds found no behaviour that
+  depends on power-up state (Fathom-SCL verification, "Power-up state").
+  They point to pessimism of the mapped logic on values that the RTL
+  discards, but they do not prove it, because Verilator gives every entry
+  of one array the same power-up value and the sweeps cover few stimuli.
+- In the trace the X enters as the parity check of CRC entries that were
+  never written. In the RTL a parity error there ends the hypothesis as
+  HYP_MEM_ERROR, which is reported as an error and never as a detection.
+  Were the netlist to do the same on real power-up values, a decodable DCI
+  would be lost with an error code, not reported wrongly.
+- The replay cannot show what the netlist does after cycle 2,527, because
+  AWVALID stays X, so a stall of the record writer is not ruled out.
+
+The next step is a new trace of cycles 2,480 to 2,527 on the last netlist.
+
+Codeword stores
+~~~~~~~~~~~~~~~
+
+The codeword stores of fth_enc and fth_rm are flops with one parity bit per
+row or beat, not RAMs behind a wrapper, because they are written or read in
+many rows per cycle. A flop upset between the check and the transfer is not
+detected, so a particle strike in that window can send wrong coded bits with
+no error reported. No design fault of this kind is known.
+
+Synthesis of fth_top
+~~~~~~~~~~~~~~~~~~~~
+
+fth_top with four engines has not been synthesized since the engine's fail
+paths were restructured. Its join and timing steps need 7 to 12 GB, and each
+of its three attempts was stopped to leave memory to layout runs and the
+gate-level tests (the last during its shell synthesis). We list it as a
+miss. The one-engine top level stands for it: ``make synth
+DESIGN=fth_top_e1`` met 384 MHz before placement with 0.414 ns and no end
+under 0.3 ns, 1,196,390 cells, on the RTL before the queue entry reset of the
+engine, and the engine with that reset (``make synth DESIGN=fth_pe``, run 7
+of the design notes) meets with the same 0.414 ns, 742,474 cells. This is a
+gap in timing sign-off, not a data fault.
+
+Layout
+~~~~~~
+
+Layout (``make pnr``) is unfinished. Twelve runs are finished and pass. The
+leaf statistics and eight-key sort (``fth_pe_leaf``, 56,809 cells at list
+size 8) ran twice and both runs reached detailed routing with setup and hold
+met after global routing (best +0.006 ns setup and +0.048 ns hold at WC,
+64,017 cells, 43 % utilization), but neither finished, for load and then
+memory, so the leaf sort has no DRC count or corner report. fth_crc_buf ran
+twice and both runs were stopped in detailed routing to free memory (best
+after global routing +0.936 ns setup and +0.024 ns hold). We list both as
+misses. fth_dma and fth_pe_ptr have had one start each and did not finish.
+The runs of fth_pe_wide_mem, the partial-sum stages 7 and 8, fth_crc_proof,
+the proof-size frame and core, the fth_llr load ports, the engine's decide
+and array modules and the submodules of fth_frz, fth_srch, fth_rm and
+fth_enc but its CRC attach have never finished. A run of 25,000 to 30,000
+cells needs 9 to 10 GB in detailed routing, and only one such run fits
+beside other work here (Fathom-SCL design notes, "Results" under "Layout").
+
+Some logic has no layout run at its shipped size. The load ports of fth_llr
+(59,157 cells) are laid out with a window of four words, which shortens
+their worst path from 41 to 34 cells of logic. Of the partial sums of a
+frame (``fth_pe_psum``, 87,144 cells), stages 8 and 7 have runs at list size
+8 (``fth_pe_psum_s8`` with 40,740 cells and ``fth_pe_psum_s7`` with 25,936
+cells before placement, not yet laid out), while stages 0 to 6 and the beat
+output select have none. At list size 8 the stage 0 to 6 LLR flops and the
+own logic of fth_pe_core and fth_crc are laid out at the proof size only,
+and the own logic of fth_pe and of fth_llr in no run at all. All of it is
+timed before placement (``make synth``).
+
+The load ports of fth_llr at their shipped window fail setup by 0.079 ns
+before placement in a run of their own (``make synth DESIGN=fth_llr_load``,
+144 endpoints, all from ``i_wr_next``), because the port budget gives 0.25
+of the period to the register and gate in front of that port. The whole unit
+meets with 0.276 ns (``make synth DESIGN=fth_llr``), so no path of the
+shipped design is known to fail.
+
+A path split between two layout runs with logic on both sides of the
+boundary is timed only before placement, because each run gives 0.75 of the
+period to its own part (Fathom-SCL design notes, "Port budget").
+
+None of these changes a result. They are gaps in timing sign-off, and a path
+that fails after placement will be fixed in the RTL.
+
+Performance
+~~~~~~~~~~~
+
+PE regrouping while fewer than eight paths live is not built. The cycle
+model and the RTL meet the 900-cycle target without it (Fathom-SCL design
+notes, "Latency budget").
+
+With the older frame first, the engine-bound runs are slower, although far
+inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220 before,
+``make test-top_perf``) and 4,791 in throughput (4,510 before, ``make
+test-top_main``), with instruction-supply stalls at 7.9 % of frame cycles
+(3.5 % before), in the coverage build with seed 1. The younger frame now
+waits for the older one's idle cycles on the macros, and the cost has not
+been won back. The worst mixed batch got faster (7,294 cycles, 7,476
+before).
+
+The read allocation of fth_llr bounds an engine load of an AL 8 or AL 16
+candidate only to 137 cycles (Fathom-SCL design notes, "Load time bound"),
+above the 61 cycles that the top-level latency budget leaves, so the
+900-cycle target is not shown to hold while four engines load from one bank.
+``tb_llr`` holds every load to 61 cycles (``make test-llr``). The worst load
+found is 48 cycles, in the write clash case, and the worst-order case of the
+bound reaches 45. A longer load would delay a result, not change it, and
+every load ends within the bound, so it cannot hang the block.
+
+The rate matcher sends fewer than 16 coded bits per cycle for E below 128,
+because its lane group spans at most two short columns of the interleaver
+triangle. This follows from the design and is not measured, because ``make
+test-rm`` measures the rate from E = 128 up. The coded bits are exact at
+every E (enc_vectors of ``make test-top_enc``).
+
+None of these changes a result.
+
+CI run time
+~~~~~~~~~~~
+
+A CI run (``.ci/run``) is not shown to stay well inside 120 minutes on a
+two-core machine. The run before last passed in 52 minutes on eight cores
+shared with layout and simulation jobs and used 158 minutes of processor
+time, so two cores would need about 79 minutes, which is worked out and not
+measured. The last run passed in 77 minutes on eight cores with a load of 11
+to 28 beside it (Fathom-SCL verification, "Run time in CI"). This concerns
+CI only.
+
+Verification gaps
+~~~~~~~~~~~~~~~~~
+
+These are limits of the checks, not known faults, so none of them changes a
+result.
+
+- Coverage points missed by every test of the last whole coverage run were
+  a good first beat that is also the last of its candidate in
+  ``fth_llr_ingest``, a one-bit rate-1 leaf at stage 0 in ``fth_frz_walk``,
+  a leaf or header word arriving in ``S_RUN`` of ``fth_pe_seq``, and a few
+  saturation arms. The first is now excluded, because no legal stream
+  reaches it, and new cases of ``make test-frz`` and ``make test-engine``
+  reach the other two. The latest whole coverage run has every line, and 12
+  branch points are still missed, among them the saturation arms. The
+  one-bit leaf is reached only with codes that no DCI batch gives. Toggle
+  coverage is not collected (Fathom-SCL verification, "Uncovered code").
+- The job-accounting proof covers the status path from the status requests
+  to the producer index and the error log (``make formal``). The write
+  engine's done rule is assumed there and checked only in simulation. For
+  encode jobs, one status per accepted job is proved from the job port of
+  fth_enc to the status port of fth_rm, with the datapaths cut, the
+  fetcher's ring order assumed and no progress bound, so a job that never
+  reaches its status is caught only in simulation.
+- On the search side, one status per batch, one record per hypothesis and no
+  status with a hypothesis in an engine are bounded checks, not proofs
+  (``make formal``). With every neighbour free they reach 12 and 14 steps,
+  too short for a whole batch. A batch harness of one batch at a time, with
+  one hypothesis, one engine and neighbours that answer at once, is checked
+  to 26 steps, which holds a decoded batch and both kinds of abort but not
+  the end of a batch with a requeued hypothesis (31 steps, reached only by
+  the cover task of ``make formal-srch-batch``). Two open batches, sibling
+  hypotheses and two engines are checked over whole batches only by the
+  random testbench ``tb_srch_job``. Only a_take_kept is proved for all time,
+  by k-induction at the shipped size with the record unit's outputs cut, and
+  that proof assumes the record unit's requeue rule, which only simulation
+  checks (Fathom-SCL verification, "Take proof"). In one run on a heavily
+  loaded machine with its memory nearly full, the intake task hit its limit
+  of 300 seconds and failed. It passes in under a minute on a lightly
+  loaded one.
+- The pointer-safety proof and the proof-size tests use codes of N = 16, so
+  multi-beat operations and the stage 7 and 8 banks are checked only by the
+  RTL's assertions and the shipped-size tests. The properties follow slots,
+  not data, so a survivor given the wrong ancestor's pointers is caught only
+  by the comparison with the model.
+- Two mutants (M02, M24) stay waived without an equivalence proof. Each is
+  equivalent only within its unit, not at the ports of the module it
+  changes, so eqy cannot prove it and no test can reach the difference
+  (Fathom-SCL verification, "Mutants").
+
+False-alarm margin
+~~~~~~~~~~~~~~~~~~
+
+The false-alarm figure has little margin, because the thresholds ship at
+4095 and the rate rests on the CRC alone. About 0.76 detections are expected
+in 200,000 noise-only hypotheses at eight RNTIs, so a run of 200,000 gives
+two or more with a probability of about 18 %. At BLER 10^-2 the metrics of
+noise-only final paths overlap those of correct decodes at every level. The
+threshold that would halve the expected rate rejects 7 % to 52 % of correct
+decodes at AL 2 to 16, and none halves it at AL 1 (``make accuracy``;
+Fathom-SCL verification, "False alarm"). The measured 2 of 1,000,000 meets
+the target. A false detection of noise is the event that the target bounds,
+not a fault of the design.

@@ -3,7 +3,12 @@
 Fathom-SCL is a 5G NR polar codec block in SystemVerilog for a handset modem.
 It runs blind PDCCH search with four CRC-aided list-8 polar decoders (codes
 up to 512 bits, batches of up to 64 hypotheses) and encodes uplink control
-payloads (codes up to 1,024 bits). It targets ASAP7 at 384 MHz.
+payloads (codes up to 1,024 bits). It targets ASAP7 at 384 MHz. This is
+release 1.0, whose VERSION register reads 0x00010000. The release holds the
+RTL with its file lists, the testbenches, reference model, proofs and
+mutants, the synthesis and layout setup, the register header
+`sw/fth_regs.h` and the documents of `doc/`. Its contents, sign-off runs
+and known issues are in the release notes (`doc/release.rst`).
 
 ```
  APB4 ----> fth_csr <----------------------------> fth_dma <----> AXI4 manager
@@ -25,92 +30,52 @@ payloads (codes up to 1,024 bits). It targets ASAP7 at 384 MHz.
   prefetch, validation, hypothesis expansion, LLR ingest with repetition
   staging, rate recovery at engine load, node compilation into a shared
   program store, four list-8 Fast-SSC engines with two frames each, records,
-  ranked summary with duplicate marks, and statuses with ring index and phase.
-- CRC-aided decoding with distributed CRC checks, RNTI masks, early stop when
-  every path fails, and a per-level false-alarm threshold.
-- Uplink encode jobs end to end: payload fetch, legality check, CRC6 or
-  CRC11, parity-check bits, frozen and parity-check masks built by `fth_frz`
-  for N up to 1,024, a 64-bit-per-cycle butterfly, sub-block interleaving,
-  repetition, puncturing or shortening, the coded-bit interleaver for E up to
-  8,192, and 64-bit stream beats with TLAST, tag, valid-bit count and abort
-  flag. Encode aborts, AXI errors and memory errors are contained per job.
-- Deadlines, host abort, candidate-level early termination, LLR errors and
-  AXI errors contained per job.
-- Reliability: SECDED on every RAM with a scrub of every word after reset,
-  parity on flop arrays, per-frame engine watchdogs, engine restart with the
-  other frame's hypothesis decoded again, quarantine after RESTART_LIMIT
-  restarts (never of the last working engine), and error counters per memory
-  kind. The project's macro simulation models have a bit-flip backdoor.
+  a ranked summary with duplicate marks, and statuses with ring index and
+  phase.
+- CRC-aided decoding with distributed CRC checks, RNTI masks, an early stop
+  when every path fails, and a false-alarm threshold per aggregation level.
+- Uplink encode jobs end to end: CRC6 or CRC11, parity-check bits, frozen
+  and parity-check masks from `fth_frz` for N up to 1,024, a 64-bit-per-cycle
+  butterfly, rate matching and the coded-bit interleaver for E up to 8,192,
+  and 64-bit stream beats with TLAST, tag, valid-bit count and abort flag.
+- Deadlines, host abort, candidate-level early termination, and LLR, AXI
+  and memory errors contained per job or per hypothesis.
+- SECDED on every RAM with a scrub after reset, parity on flop arrays,
+  per-frame watchdogs, engine restart and quarantine, and error counters.
 
-The ports, registers and memory formats are in `doc/interface.rst`, the
-microarchitecture and the bit-exact decoder arithmetic in `doc/design.rst`,
-the standard sources in `doc/standard.rst`, the test plan in
-`doc/verification.rst` and the review findings in `doc/design_review.rst`.
-Software uses `sw/fth_regs.h`.
+The ports, registers and memory formats are specified in
+`doc/interface.rst`. The design notes, the verification notes, the standard
+sources and the review findings are the other documents of `doc/`.
 
 ## Running
 
-`make ci` runs lint, the elaboration check, the unit and top-level tests
-once with coverage collected (`make test-coverage`), the mutants of the units
-whose tests pass and the formal proofs, side by side, and prints the wall
-time of each part before the test count. It is the test command of
-continuous integration (`.ci/run`). Single parts:
+| target | in CI | what it runs |
+|---|---|---|
+| `make ci` | yes | the CI command (`.ci/run`): lint, elab, test-coverage, mutants-ci and formal side by side, then the wall time of each and the test count |
+| `make lint` | yes | Verilator `-Wall` and slang on each shipped build and the proof-size builds (list size 4, N = 16) |
+| `make elab` | yes | Yosys `read_slang` on the same builds, failing on a latch, logic loop, undriven or multiply driven net |
+| `make test` | yes | every unit and top-level test, passed and failed counted on the last line |
+| `make test-<name>` | yes | one test of `TESTS` in the `Makefile` (for example `test-engine`, `test-top_main`) |
+| `make test-coverage` | yes | every test once with line, branch and cover-point coverage against 90 % per unit (`make coverage`, exclusions in `dv/coverage/exclusions`) |
+| `make formal` | yes | the SymbiYosys proofs of `dv/formal`, then the same properties as SVA in Verilator |
+| `make mutants` | yes | the 30 mutants of `dv/mutants/mutants.tsv`, each against its test (`make mutants-ci` in CI) |
+| `make formal-srch-batch` | no | the cover task of the search checks over whole batches |
+| `make formal-srch-faults` | no | the planted faults of the search checks, each on a copy of the RTL |
+| `make synth DESIGN=<unit>` | no | synthesis and pre-placement timing in the OpenROAD flow (fth_top as `DESIGN="fth_pe fth_top"`) |
+| `make pnr DESIGN=<run>` | no | placement and routing of a run of `syn/config.mk`, checked for routing, router DRC and setup and hold at WC and BC |
+| `make netlist-reset` | no | the `fth_top_e1` netlist in Icarus from X, every control output known after reset |
+| `make netlist-test` | no | replay of `net_smoke` on the `fth_top_e1` netlist, outputs equal to the RTL's in every cycle |
+| `make netlist-rtl` | no | both gate-level benches on the one-engine RTL in Verilator |
+| `make test-powerup` | no | `net_smoke` and `al_levels` for power-up seeds 1 to 8 with the stimulus fixed |
+| `make enc-sweep` | no | 5,000 random legal encode jobs through `fth_top` against the model |
+| `make vectors` | no | the constant tables and vectors, in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0 |
+| `make accuracy PYTHON=build/venv/bin/python` | no | block error rate, false-alarm and metric studies on the model (108 minutes on a shared machine) |
+| `make cycles PYTHON=build/venv/bin/python` | no | the engine cycle model |
 
-- `make lint`: Verilator `-Wall` and slang (warnings as errors) on each
-  shipped build, and on fth_path, fth_crc and fth_pe at the proof size
-  (list size 4, N = 16, set by `FTH_PROOF_SIZE` in `fth_pkg`).
-- `make test`: every testbench without coverage; the last line counts
-  passed and failed.
-- `make elab`: Yosys with `read_slang` on each shipped build and on the
-  proof-size builds, failing on a latch, logic loop, undriven or multiply
-  driven net.
-- `make mutants`: every deliberate test bug of `dv/mutants/mutants.tsv`.
-- `make coverage`: every test of `make test`, built with Verilator line
-  coverage and the test plan's cover points, merged and reported per RTL
-  unit against 90 % of line and branch points (`dv/coverage/exclusions`
-  lists what is excluded and why). `make test-coverage` runs it and repeats
-  the test count as its last line.
-- `make formal`: the SymbiYosys proofs of `dv/formal` and the same
-  properties as SVA in Verilator.
-- `make formal-srch-batch` and `make formal-srch-faults` (outside CI): the
-  search-side cover task over whole batches, and the planted faults of the
-  search-side checks, each applied to a copy of the RTL.
-- `make synth DESIGN=<unit>` (outside CI): synthesis and a pre-placement
-  timing report in the OpenROAD flow. DESIGN may name several units in
-  turn. The engine is synthesized with its submodules kept, and fth_top is
-  run as `make synth DESIGN="fth_pe fth_top"`, because it joins the engine
-  netlist of the same build. `fth_top_e1` is fth_top built with one engine
-  (`NUM_ENGINES = 1`) from the same RTL, joined with the same engine netlist,
-  for the gate-level tests.
-- `make netlist-reset` (outside CI): the `fth_top_e1` netlist in Icarus
-  Verilog with the ASAP7 cell models and the project's macro models, started
-  from X. Every VALID, READY, TLAST, WLAST, PREADY, PSLVERR and the interrupt
-  must be 0 or 1 in every cycle from the first cycle after reset release
-  through the scrub and 1,000 cycles beyond, and the scrub must end.
-- `make netlist-test` (outside CI): `tb_top` runs `net_smoke` (a search
-  batch with detections and one encode job, checked against the model) on
-  the one-engine RTL and records every port in every cycle. The `fth_top_e1`
-  netlist then replays the inputs in Icarus, and its outputs must equal the
-  RTL's in every cycle. `make netlist-rtl` runs both benches on the RTL in
-  Verilator, which checks the benches and the trace.
-- `make test-powerup` (outside CI): `tb_top` runs `net_smoke` and
-  `al_levels` once for each power-up seed of `POWERUP_SEEDS` (1 to 8), with
-  the stimulus seed fixed, and fails on any failed run.
-- `make pnr DESIGN=<run>` (outside CI): placement and routing of a run of
-  `syn/config.mk` in the OpenROAD flow, checked for routing, router DRC and
-  setup and hold at both corners by `syn/check_layout.py`. DESIGN may name
-  several runs in turn.
-- `make vectors` (outside CI): regenerates the constant tables and the vector
-  files in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0.
-- `make accuracy PYTHON=build/venv/bin/python` (outside CI, after
-  `make vectors`): the block error rate, false-alarm and metric studies on
-  the decoder model on two processes, 108 minutes on a shared machine.
-- `make cycles PYTHON=build/venv/bin/python` (outside CI, after
-  `make vectors` has made the environment): the engine cycle model.
-
-Verilator 5.052, slang 11, Yosys 0.69 and the OpenROAD flow with the ASAP7
-platform in `FLOW_HOME` (for the macro Liberty files of `make elab`) are
-expected on PATH.
+Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys and eqy, and the
+OpenROAD flow with the ASAP7 platform in `FLOW_HOME` (for the macro Liberty
+files of `make elab`) are expected on PATH. The gate-level targets also need
+Icarus Verilog 13.
 
 ## Standard sources
 
@@ -150,7 +115,7 @@ seed 1.
 | block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model at the shipped thresholds (4095) | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
-The synthesis figures of every unit are in `doc/design.rst` ("Synthesis").
+The synthesis figures of every unit are in the design notes ("Synthesis").
 Twelve layout runs are finished, each with every net routed, no router DRC
 violation and positive setup and hold slack at WC and BC (`make pnr
 DESIGN=<run>`): fth_ras, fth_csr, fth_path (the metric update and split
@@ -158,29 +123,61 @@ loop at list size 8), the LLR ingest, one LLR sub-bank, the LLR staging,
 the engine's program queue, sequencer, restart, port and bit-memory
 modules, and the CRC attach of fth_enc. Units of up to about 40,000
 cells are runs of their own, and larger units are laid out at the proof
-size of `fth_pkg` or by their submodules. `doc/design.rst` ("Layout") says
+size of `fth_pkg` or by their submodules. The design notes ("Layout") say
 which run stands for which unit, what each leaves out and which runs have
 not finished.
 
-## Gate-level tests
+### Gate-level tests
 
-The gate-level tests use the netlist of `fth_top_e1`: fth_top with one
-engine (`NUM_ENGINES = 1`), synthesized from the same RTL as the four-engine
-build and joined with the fth_pe netlist of the same run. The last netlist
-was made from the RTL with the entry reset of the engine's queues (`make
-synth DESIGN=fth_pe` and `make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`),
-before two later changes that Yosys proves equivalent (the partial sums
-split by stage and the round-robin step in `fth_pkg`). The trace is of
-today's RTL. Its results:
+The gate-level tests use the netlist of `fth_top_e1`, which is fth_top
+with one engine (`NUM_ENGINES = 1`) from the same RTL, joined with the
+fth_pe netlist of the same run. The last netlist was made from the RTL with
+the entry reset of the engine's queues (`make synth DESIGN=fth_pe` and
+`make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`), before two later changes
+that Yosys proves equivalent (the partial sums split by stage and the
+round-robin step in `fth_pkg`). The trace is of today's RTL.
 
-| target | check | last result |
-|---|---|---|
-| `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | passed on the last netlist: every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release (1,435 s in Icarus, 12 GB for the compile) |
-| `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | FAILED on the last netlist as on the one before: every compared output equals the RTL's up to cycle 2,526, including the coded-bit frame and the first AXI write, but AWVALID is X from cycle 2,527 and WVALID from 2,528 where the RTL has 0, 2,752 mismatches in 3,889 compared cycles (1,937 s in Icarus, 12 GB for the compile) |
-| `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed on the RTL before the engine's head registers and the registered APB read: scrub done 2,053 cycles after release, 3,889 of 3,891 trace cycles compared with no difference |
+| target | last result |
+|---|---|
+| `make netlist-reset` | passed on the last netlist: every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release (1,435 s in Icarus, 12 GB for the compile) |
+| `make netlist-test` | FAILED on the last netlist as on the one before: every compared output equals the RTL's up to cycle 2,526, including the coded-bit frame and the first AXI write, but AWVALID is X from cycle 2,527 and WVALID from 2,528 where the RTL has 0, 2,752 mismatches in 3,889 compared cycles (1,937 s in Icarus, 12 GB for the compile) |
+| `make netlist-rtl` | passed on the RTL before the engine's head registers and the registered APB read: scrub done 2,053 cycles after release, 3,889 of 3,891 trace cycles compared with no difference |
 
 ## Known issues
 
+Release 1.0 has no known fault that corrupts a result or hangs the block.
+Two issues bear on that statement and come first. The gate-level replay
+fails for a reason not yet found, so its effect is not known, and the
+encoder's codeword stores do not detect a flop upset. The other issues are
+gaps in sign-off, margins and performance figures, and each says why it
+cannot change a result or stop the block. The full detail is in the release
+notes (Fathom-SCL release 1.0, "Known issues").
+
+- The replay of `net_smoke` on the `fth_top_e1` netlist (`make
+  netlist-test`) fails, and we list it as a miss after two attempts at a
+  fix. Every compared output equals the RTL's up to cycle 2,526, but
+  AWVALID is X from cycle 2,527 and WVALID from 2,528, during the decode of
+  the search batch. A trace outside the make targets followed the X from
+  the CRC entry buffer of fth_crc through the node error, the sequencer and
+  the result port to the record writer, with the entry bits coming from the
+  never-written program word queue of the other frame and a second X from
+  never-written LLR chunk flops. Clearing the queue entries at reset (the
+  second attempt) left the failure exactly as it was, so the X reaches the
+  buffer by another route. A power-up sweep of the RTL over 3 to 32 seeds
+  found no behaviour that depends on power-up state (Fathom-SCL
+  verification, "Power-up state" and "Gate-level tests"). `make
+  netlist-reset` passes on the same netlist.
+  Whether this can corrupt a result or hang the block is not known. In the
+  trace the X enters as the parity check of CRC entries that were never
+  written. In the RTL such a parity error ends the hypothesis as
+  HYP_MEM_ERROR, which is reported as an error and never as a detection,
+  but the replay cannot show what the netlist does next, because AWVALID
+  stays X.
+- The codeword stores of fth_enc and fth_rm are flops with one parity bit
+  per row or beat, because they are written or read in many rows per cycle.
+  An upset between the check and the transfer is not detected, so a
+  particle strike there can send wrong coded bits with no error reported.
+  No design fault of this kind is known.
 - fth_top with four engines has not been synthesized since the engine's
   fail paths were restructured. Its join and timing steps need 7 to 12 GB,
   and each of its three attempts was stopped to leave memory to layout
@@ -190,6 +187,7 @@ today's RTL. Its results:
   under 0.3 ns, 1,196,390 cells, on the RTL before the queue entry reset of
   the engine, and the engine with that reset (`make synth DESIGN=fth_pe`,
   run 7 of the design notes) meets with the same 0.414 ns, 742,474 cells.
+  This is a gap in timing sign-off, not a data fault.
 - Layout (`make pnr`) is unfinished. Twelve runs are finished and pass
   (see Measured results). The leaf statistics and eight-key sort
   (`fth_pe_leaf`, 56,809 cells at list size 8) ran twice and both runs
@@ -207,6 +205,7 @@ today's RTL. Its results:
   finished. A
   run of 25,000 to 30,000 cells needs 9 to 10 GB in detailed routing, and
   only one such run fits beside other work here.
+  A layout run that has not finished is a sign-off gap, not a data fault.
 - Some logic has no layout run at its shipped size. The load ports of
   fth_llr (59,157 cells) are laid out with a window of four words, which
   shortens their worst path from 41 to 34 cells of logic. Of the partial
@@ -217,24 +216,24 @@ today's RTL. Its results:
   LLR flops and the own logic of fth_pe_core and fth_crc are laid out at
   the proof size only, and the own logic of fth_pe and of fth_llr in no run
   at all. All of it is timed before placement (`make synth`).
+  This is a sign-off gap, not a data fault.
 - The load ports of fth_llr at their shipped window fail setup by
   0.079 ns before placement in a run of their own (`make synth
-  DESIGN=fth_llr_load`, 144 endpoints, all from `i_wr_next`), because the
-  port budget gives 0.25 of the period to the register and gate in front
-  of that port. The whole unit meets with 0.276 ns (`make synth
-  DESIGN=fth_llr`).
+  DESIGN=fth_llr_load`, 144 endpoints, all from `i_wr_next`), because that
+  run gives 0.25 of the period to the logic in front of the port. The whole
+  unit meets with 0.276 ns (`make synth DESIGN=fth_llr`), so no path of the
+  shipped design is known to fail.
 - A path split between two layout runs with logic on both sides of the
   boundary is timed only before placement, because each run gives 0.75 of
-  the period to its own part (`doc/design.rst`, "Layout").
-- PE regrouping while fewer than eight paths live is not built.
-- With the older frame first, the engine-bound runs are slower, although
-  far inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220
-  before, `make test-top_perf`) and 4,791 in throughput (4,510 before,
-  `make test-top_main`), with instruction-supply stalls at 7.9 % of frame
-  cycles (3.5 % before), in the coverage build with seed 1. The younger
-  frame now waits for the older one's idle cycles on the macros, and the
-  cost has not been won back. The worst mixed batch got faster (7,294
-  cycles, 7,476 before).
+  the period to its own part (Fathom-SCL design notes, "Port budget"). This
+  is a sign-off gap, not a data fault.
+- PE regrouping while fewer than eight paths live is not built. The latency
+  target is met without it.
+- With the older frame first, the engine-bound runs are slower, although far
+  inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220
+  before) and 4,791 in throughput (4,510 before), with instruction-supply
+  stalls at 7.9 % of frame cycles (3.5 % before). Only the timing of
+  results changes.
 - The read allocation of fth_llr bounds an engine load of an AL 8 or AL 16
   candidate only to 137 cycles (Fathom-SCL design notes, "Load time
   bound"), above the 61 cycles that the top-level latency budget leaves, so
@@ -242,6 +241,8 @@ today's RTL. Its results:
   one bank. `tb_llr` holds every load to 61 cycles (`make test-llr`). The
   worst load found is 48 cycles, in the write clash case, and the
   worst-order case of the bound reaches 45.
+  A long load delays a result and does not change it, and every load ends
+  within the bound, so it cannot hang the block.
 - A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
   two-core machine. The run before last passed in 52 minutes on eight
   cores shared with layout and simulation jobs and used 158 minutes of
@@ -249,76 +250,28 @@ today's RTL. Its results:
   out and not measured. The last run passed in 77 minutes on eight cores
   with a load of 11 to 28 beside it (Fathom-SCL verification, "Run time in
   CI").
-- The replay of `net_smoke` on the `fth_top_e1` netlist (`make
-  netlist-test`) fails, and we list it as a miss after two attempts at a
-  fix. Every compared output equals the RTL's up to cycle 2,526, but
-  AWVALID is X from cycle 2,527 and WVALID from 2,528, during the decode of
-  the search batch. A trace outside the make targets followed the X from
-  the CRC entry buffer of fth_crc through the node error, the sequencer and
-  the result port to the record writer, with the entry bits coming from the
-  never-written program word queue of the other frame and a second X from
-  never-written LLR chunk flops. Clearing the queue entries at reset (the
-  second attempt) left the failure exactly as it was, so the X reaches the
-  buffer by another route. A power-up sweep of the RTL over 3 to 32 seeds
-  found no behaviour that depends on power-up state (Fathom-SCL
-  verification, "Power-up state" and "Gate-level tests"). `make
-  netlist-reset` passes on the same netlist.
-- The rate matcher sends fewer than 16 coded bits per cycle for E below 128,
-  because its lane group spans at most two short columns of the interleaver
-  triangle. This follows from the design and is not measured: `make test-rm`
-  measures the rate from E = 128 up.
-- The codeword stores of fth_enc and fth_rm are flops with one parity bit
-  per row or beat, not RAMs behind a wrapper, because they are written or
-  read in many rows per cycle. A flop upset between the check and the
-  transfer is not detected.
-- Coverage points missed by every test of the last whole coverage run: a
-  good first beat that is also the last of its candidate in
-  `fth_llr_ingest`, a one-bit rate-1 leaf at stage 0 in `fth_frz_walk`, a
-  leaf or header word arriving in `S_RUN` of `fth_pe_seq`, and a few
-  saturation arms (`doc/verification.rst`, Coverage). The first is now
-  excluded, because no legal stream reaches it, and new cases of `make
-  test-frz` and `make test-engine` reach the other two. The latest whole
-  coverage run has every line, and 12 branch points are still missed,
-  among them the saturation arms. The one-bit leaf is reached only with
-  codes that no DCI batch gives. Toggle coverage is not collected.
-- The job-accounting proof covers the status path from the status requests
-  to the producer index and the error log (`make formal`). The write
-  engine's done rule is assumed there and checked only in simulation. For
-  encode jobs, one status per accepted job is proved from the job port of
-  fth_enc to the status port of fth_rm, with the datapaths cut, the fetcher's
-  ring order assumed and no progress bound, so a job that never reaches its
-  status is caught only in simulation.
-- On the search side, one status per batch, one record per hypothesis and
-  no status with a hypothesis in an engine are bounded checks, not proofs
-  (`make formal`). With every neighbour free they reach 12 and 14 steps,
-  too short for a whole batch. A batch harness of one batch at a time, with
-  one hypothesis, one engine and neighbours that answer at once, is checked
-  to 26 steps, which holds a decoded batch and both kinds of abort but not
-  the end of a batch with a requeued hypothesis (31 steps, reached only by
-  the cover task of `make formal-srch-batch`). Two open batches, sibling
-  hypotheses and two engines are checked over whole batches only by the
-  random testbench `tb_srch_job`. Only a_take_kept (no hypothesis is
-  dropped in the cycle an engine takes it) is proved for all time, by
-  k-induction at the shipped size with the record unit's outputs cut. The
-  proof assumes the record unit's requeue rule, which only simulation
-  checks, and it shows that the planted fault F1 is equivalent (Fathom-SCL
-  verification, "Take proof"). In one run on a heavily loaded machine with
-  its memory nearly full, the intake task hit its limit of 300 seconds and
-  failed, while it passes in under a minute on a lightly loaded one.
-- The false-alarm figure has little margin, because the thresholds ship at
-  4095 and the rate rests on the CRC alone. About 0.76 detections are
-  expected in 200,000 noise-only hypotheses at eight RNTIs, so a run of
-  200,000 gives two or more with a probability of about 18 %. At BLER 10^-2
-  the metrics of noise-only final paths overlap those of correct decodes at
-  every level. The threshold that would halve the expected rate rejects
-  7 % to 52 % of correct decodes at AL 2 to 16, and none halves it at AL 1
-  (`make accuracy`; Fathom-SCL verification, "False alarm").
-- The pointer-safety proof and the proof-size tests use codes of N = 16, so
-  multi-beat operations and the stage 7 and 8 banks are checked only by the
-  RTL's assertions and the shipped-size tests. The properties follow slots,
-  not data: a survivor given the wrong ancestor's pointers is caught only by
-  the comparison with the model.
-- Two mutants (M02, M24) stay waived without an equivalence proof. Each is
-  equivalent only within its unit, not at the ports of the module it
-  changes, so eqy cannot prove it and no test can reach the difference
-  (`dv/mutants/mutants.tsv`).
+  This concerns CI only.
+- The rate matcher sends fewer than 16 coded bits per cycle for E below
+  128, because its lane group spans at most two short columns of the
+  interleaver triangle. This is not measured (`make test-rm` measures from
+  E = 128 up). The coded bits are exact at every E (`make test-top_enc`,
+  enc_vectors), so only the rate is lower.
+- Coverage misses 12 branch points, among them saturation arms, and toggle
+  coverage is not collected (`make coverage`). This is a verification gap.
+- The proofs of job accounting assume rules that only simulation checks,
+  and the search-side checks are bounded, except a_take_kept (`make
+  formal`). The scoreboard checks one status per accepted job in every
+  top-level test. On a heavily loaded machine the intake task once hit its
+  300-second limit.
+- The false-alarm rate has little margin at the shipped thresholds (4095).
+  About 0.76 false detections are expected in 200,000 noise-only
+  hypotheses, so a run of 200,000 gives two or more with a probability of
+  about 18 % (`make accuracy`). This is a margin on the stated rate, not a
+  fault.
+- The pointer-safety proof uses codes of N = 16, so the stage 7 and 8 banks
+  are checked at the shipped size only by assertions and tests, and a
+  survivor given the wrong ancestor's pointers only by the model. This is
+  a verification gap.
+- Two mutants (M02, M24) stay waived without an equivalence proof, because
+  each is equivalent only inside its unit (`dv/mutants/mutants.tsv`). This
+  is a verification gap.
