@@ -40,8 +40,8 @@ Builds
 =====================  ===================================  ===============================
 build                  configuration                        used by
 =====================  ===================================  ===============================
-fth_top                four engines, list size 8, decode N  lint, elab, every test, synth
-                       up to 512, encode N up to 1,024
+fth_top                four engines, list size 8, decode N  lint, elab, top-level tests,
+                       up to 512, encode N up to 1,024      synth
 each unit alone        the shipped sizes, from its own      lint, elab, unit tests, synth,
                        file list                            pnr
 fth_top_e1             fth_top with ``NUM_ENGINES = 1``     lint, elab, gate-level tests
@@ -93,9 +93,10 @@ make target                    CI     last result
 ``make test-powerup``          no     8 of 8 power-up seeds passed, on the RTL
                                       before the queue entry reset of the engine
 ``make enc-sweep``             no     5,000 of 5,000 random (A, E) bit-identical
-``make accuracy``              no     both targets met on the model (README,
-                                      Measured results)
-``make cycles``                no     872 cycles for the worst code, as the RTL
+``make accuracy``              no     both targets met on the model (the README,
+                                      "Measured results")
+``make cycles``                no     872 cycles for the worst code, as in the
+                                      engine RTL
 ``make vectors``               no     tables and vectors committed with their
                                       generator
 =============================  =====  ============================================
@@ -112,7 +113,7 @@ codeword stores can pass on a flop upset. Every other issue is a sign-off
 gap, a margin or a performance figure.
 
 ==============================================  ==============================
-issue                                           effect on results
+issue                                           data corruption or hang
 ==============================================  ==============================
 gate-level replay fails                         not known
 codeword stores of fth_enc and fth_rm           corruption under a flop upset,
@@ -123,8 +124,7 @@ logic without a layout run at its shipped size  neither
 fth_llr load ports in a run of their own        neither
 paths split between layout runs                 neither
 PE regrouping not built                         neither
-engine-bound throughput with the older frame    neither
-first
+older frame first, engine-bound runs slower     neither
 load time bound of fth_llr                      neither, a late result at worst
 CI run time on two cores                        neither
 rate matcher below E = 128                      neither
@@ -265,8 +265,8 @@ every load ends within the bound, so it cannot hang the block.
 The rate matcher sends fewer than 16 coded bits per cycle for E below 128,
 because its lane group spans at most two short columns of the interleaver
 triangle. This follows from the design and is not measured, because ``make
-test-rm`` measures the rate from E = 128 up. The coded bits are exact at
-every E (enc_vectors of ``make test-top_enc``).
+test-rm`` measures the rate from E = 128 up. The 159 vectors below E = 128
+are bit-exact in enc_vectors of ``make test-top_enc``.
 
 None of these changes a result.
 

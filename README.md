@@ -145,13 +145,12 @@ round-robin step in `fth_pkg`). The trace is of today's RTL.
 
 ## Known issues
 
-Release 1.0 has no known fault that corrupts a result or hangs the block.
-Two issues bear on that statement and come first. The gate-level replay
+Release 1.0 has no known fault that corrupts a result or hangs the block,
+but two issues bear on that statement and come first. The gate-level replay
 fails for a reason not yet found, so its effect is not known, and the
-encoder's codeword stores do not detect a flop upset. The other issues are
-gaps in sign-off, margins and performance figures, and each says why it
-cannot change a result or stop the block. The full detail is in the release
-notes (Fathom-SCL release 1.0, "Known issues").
+encoder's codeword stores do not detect a flop upset. Each of the other
+issues says why it cannot change a result or stop the block. The detail is
+in the release notes (Fathom-SCL release 1.0, "Known issues").
 
 - The replay of `net_smoke` on the `fth_top_e1` netlist (`make
   netlist-test`) fails, and we list it as a miss after two attempts at a
@@ -217,23 +216,18 @@ notes (Fathom-SCL release 1.0, "Known issues").
   the proof size only, and the own logic of fth_pe and of fth_llr in no run
   at all. All of it is timed before placement (`make synth`).
   This is a sign-off gap, not a data fault.
-- The load ports of fth_llr at their shipped window fail setup by
-  0.079 ns before placement in a run of their own (`make synth
-  DESIGN=fth_llr_load`, 144 endpoints, all from `i_wr_next`), because that
-  run gives 0.25 of the period to the logic in front of the port. The whole
-  unit meets with 0.276 ns (`make synth DESIGN=fth_llr`), so no path of the
+- The load ports of fth_llr fail setup by 0.079 ns in a run of their own
+  (`make synth DESIGN=fth_llr_load`), because of that run's port budget.
+  The whole unit meets (`make synth DESIGN=fth_llr`), so no path of the
   shipped design is known to fail.
-- A path split between two layout runs with logic on both sides of the
-  boundary is timed only before placement, because each run gives 0.75 of
-  the period to its own part (Fathom-SCL design notes, "Port budget"). This
-  is a sign-off gap, not a data fault.
+- A path split between two layout runs with logic on both sides is timed
+  only before placement (Fathom-SCL design notes, "Port budget"). This is a
+  sign-off gap, not a data fault.
 - PE regrouping while fewer than eight paths live is not built. The latency
   target is met without it.
-- With the older frame first, the engine-bound runs are slower, although far
-  inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220
-  before) and 4,791 in throughput (4,510 before), with instruction-supply
-  stalls at 7.9 % of frame cycles (3.5 % before). Only the timing of
-  results changes.
+- With the older frame first, the engine-bound runs are slower but far
+  inside their 16,000 cycles (9,513 cycles in perf_engine_bound, 9,220
+  before). Only the timing of results changes.
 - The read allocation of fth_llr bounds an engine load of an AL 8 or AL 16
   candidate only to 137 cycles (Fathom-SCL design notes, "Load time
   bound"), above the 61 cycles that the top-level latency budget leaves, so
@@ -252,26 +246,20 @@ notes (Fathom-SCL release 1.0, "Known issues").
   CI").
   This concerns CI only.
 - The rate matcher sends fewer than 16 coded bits per cycle for E below
-  128, because its lane group spans at most two short columns of the
-  interleaver triangle. This is not measured (`make test-rm` measures from
-  E = 128 up). The coded bits are exact at every E (`make test-top_enc`,
-  enc_vectors), so only the rate is lower.
+  128, which is worked out and not measured. The vectors below E = 128 are
+  bit-exact (`make test-top_enc`, enc_vectors), so only the rate is lower.
 - Coverage misses 12 branch points, among them saturation arms, and toggle
   coverage is not collected (`make coverage`). This is a verification gap.
 - The proofs of job accounting assume rules that only simulation checks,
   and the search-side checks are bounded, except a_take_kept (`make
-  formal`). The scoreboard checks one status per accepted job in every
-  top-level test. On a heavily loaded machine the intake task once hit its
-  300-second limit.
-- The false-alarm rate has little margin at the shipped thresholds (4095).
-  About 0.76 false detections are expected in 200,000 noise-only
-  hypotheses, so a run of 200,000 gives two or more with a probability of
-  about 18 % (`make accuracy`). This is a margin on the stated rate, not a
-  fault.
+  formal`). On a heavily loaded machine the intake task once hit its
+  300-second limit. This is a verification gap.
+- The false-alarm rate has little margin at the shipped thresholds. About
+  0.76 false detections are expected in 200,000 noise-only hypotheses, so
+  a run of 200,000 gives two or more with a probability of about 18 %
+  (`make accuracy`). This is a margin on the stated rate, not a fault.
 - The pointer-safety proof uses codes of N = 16, so the stage 7 and 8 banks
-  are checked at the shipped size only by assertions and tests, and a
-  survivor given the wrong ancestor's pointers only by the model. This is
-  a verification gap.
-- Two mutants (M02, M24) stay waived without an equivalence proof, because
-  each is equivalent only inside its unit (`dv/mutants/mutants.tsv`). This
-  is a verification gap.
+  are checked only by assertions and shipped-size tests. This is a
+  verification gap.
+- Two mutants (M02, M24) stay waived without an equivalence proof
+  (`dv/mutants/mutants.tsv`). This is a verification gap.
