@@ -69,8 +69,8 @@ sources and the review findings are the other documents of `doc/`.
 | `make test-powerup` | no | `net_smoke` and `al_levels` for power-up seeds 1 to 8 with the stimulus fixed |
 | `make enc-sweep` | no | 5,000 random legal encode jobs through `fth_top` against the model |
 | `make vectors` | no | the constant tables and vectors, in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0 |
-| `make accuracy PYTHON=build/venv/bin/python` | no | block error rate, false-alarm and metric studies on the model (108 minutes on a shared machine) |
-| `make cycles PYTHON=build/venv/bin/python` | no | the engine cycle model |
+| `make accuracy PYTHON=build/venv/bin/python` | no | after `make vectors`, the block error rate, false-alarm and metric studies on the model (108 minutes on a shared machine) |
+| `make cycles PYTHON=build/venv/bin/python` | no | after `make vectors`, the engine cycle model |
 
 Verilator 5.052, slang 11, Yosys 0.69 with SymbiYosys and eqy, and the
 OpenROAD flow with the ASAP7 platform in `FLOW_HOME` (for the macro Liberty
@@ -115,7 +115,8 @@ seed 1.
 | block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model at the shipped thresholds (4095) | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
-The synthesis figures of every unit are in the design notes ("Synthesis").
+The synthesis figures of every unit are in the Fathom-SCL design notes
+("Synthesis").
 Twelve layout runs are finished, each with every net routed, no router DRC
 violation and positive setup and hold slack at WC and BC (`make pnr
 DESIGN=<run>`): fth_ras, fth_csr, fth_path (the metric update and split
@@ -123,9 +124,9 @@ loop at list size 8), the LLR ingest, one LLR sub-bank, the LLR staging,
 the engine's program queue, sequencer, restart, port and bit-memory
 modules, and the CRC attach of fth_enc. Units of up to about 40,000
 cells are runs of their own, and larger units are laid out at the proof
-size of `fth_pkg` or by their submodules. The design notes ("Layout") say
-which run stands for which unit, what each leaves out and which runs have
-not finished.
+size of `fth_pkg` or by their submodules. The Fathom-SCL design notes
+("Layout") say which run stands for which unit, what each leaves out and
+which runs have not finished.
 
 ### Gate-level tests
 
@@ -223,8 +224,8 @@ in the release notes (Fathom-SCL release 1.0, "Known issues").
 - A path split between two layout runs with logic on both sides is timed
   only before placement (Fathom-SCL design notes, "Port budget"). This is a
   sign-off gap, not a data fault.
-- PE regrouping while fewer than eight paths live is not built. The latency
-  target is met without it.
+- PE regrouping while fewer than eight paths live is not built. It would
+  only shorten decodes, and the latency target is met without it.
 - With the older frame first, the engine-bound runs are slower but far
   inside their 16,000 cycles (9,513 cycles in perf_engine_bound, 9,220
   before). Only the timing of results changes.
