@@ -3357,14 +3357,15 @@ Table rules
   first pass, and the share is committed before any of its rows runs.
 - A row leaves the table only if it does not build or its line is gone, and
   a later draw only adds rows. When a line moves, the row keeps its text and
-  takes the new line number. M05 left when its line was removed and M14
-  when its line moved, and M32 and M26 were drawn in their place.
+  takes the new line number. M05 left when its line was removed, and M32
+  was drawn in its place. M26 was drawn when M14 was taken out for a moved
+  line, against this rule, so M14 is back at its new line and both stay.
 - A row whose test does not fail is a survivor. It gets a new test or an
   equivalence proof by eqy, and at most two rows are waived, each with its
   reason in the table.
 
-The table holds 30 rows over 12 units. Each draw rounds its control share
-up, so 19 rows are control and 11 are data.
+The table holds 31 rows over 12 units. Each draw rounds its control share
+up, so 20 rows are control and 11 are data.
 
 Running
 ~~~~~~~
