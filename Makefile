@@ -67,7 +67,7 @@ PROOF_BUILDS := fth_path:rtl/fth_path_crc.f:proof \
 # Builds with parameter overrides, top:file list::name=value[,name=value]
 PARAM_BUILDS := fth_top:rtl/fth_top.f::NUM_ENGINES=1
 
-.PHONY: all lint test elab vectors cycles mutants mutants-draw formal test-coverage clean
+.PHONY: all lint test elab vectors cycles mutants formal test-coverage clean
 
 all: lint test elab
 
