@@ -1,0 +1,856 @@
+PBCH combining
+==============
+
+A PBCH job decodes the MIB of one SSB index from up to four received bursts
+of one 80 ms TTI. The payload of each burst carries its own SFN bits and
+half-frame bit, and its scrambling depends on the SFN, so the bursts are not
+copies of one codeword. The code is linear, though, and two bursts of one MIB
+differ by the codeword of a payload difference that depends only on their
+positions in the TTI, the cell ID and L_max. We keep recent bursts in a
+burst store of four slots, and for each timing hypothesis we flip the signs
+of every older burst where that difference codeword has a one, add the
+bursts and decode the sum as one candidate of the existing decoder.
+
+A timing hypothesis ``p`` (0 to 15) is the position of the reference burst
+in its TTI in half-frames, so its SFN mod 8 is ``p / 2`` and its half-frame
+bit is ``p mod 2``. The reference is the new burst of the job when it has
+one. Software gives each older burst's distance back from the reference in
+half-frames, which it knows from the receive times. Under ``p`` a burst
+``D`` half-frames back sits at ``p - D``, which must not be negative because
+we combine within one TTI. The decoded payload is the reference burst's, and
+a hypothesis is detected only if its decoded SFN mod 8 and half-frame bit
+equal ``p``.
+
+A PBCH job is a search batch of kind PBCH on the search descriptor ring. It
+takes a batch sequence number, a batch slot and an LLR bank like any batch,
+and writes records, a ranked summary and one status in the formats of the
+search path. The new unit fth_pbch sits beside fth_llr. It holds the burst
+store, the scrambling masks of the job and the combiner, which writes one
+combined candidate per hypothesis into the job's bank. From there the
+hypotheses load, dispatch and decode as PDCCH hypotheses of the DCI code of
+A = 32 at AL 8, which is the PBCH code.
+
+Interface
+---------
+
+Operation
+~~~~~~~~~
+
+Software writes a search descriptor with KIND 1 and rings SDR_PROD, and the
+demodulator sends the new burst, if the job has one, as candidate 0 of the
+job's sequence number. The block validates the descriptor against the store,
+accepts the job into a batch slot and clears the valid bit of the slot that
+the new burst will overwrite. The burst is rate recovered as an AL 8
+candidate and lands in its store slot, never in the bank. Once it has landed,
+the combiner writes the combined candidate of each selected hypothesis into
+the job's bank, one hypothesis after another in ascending ``p``. Each
+hypothesis is dispatched as soon as its candidate is complete and its
+program has compiled. Records are written as hypotheses resolve, then the
+summary, then the status.
+
+Two batches can be open at once, as before, and at most one of them is a
+PBCH job. PDCCH batches run in the other slot beside it.
+
+Search batch descriptor
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The descriptor keeps its 64 bytes. Beat 0 gains KIND, and the PBCH fields
+take beat 3, which is reserved for PDCCH batches.
+
+====  =======  ===============================================================
+beat  bits     field
+====  =======  ===============================================================
+0     31:24    KIND, 0 PDCCH batch, 1 PBCH job
+3     9:0      CELL_ID, physical cell ID, 0 to 1007
+3     17:16    LMAX, 0 for L_max = 4, 1 for 8, 2 for 64
+3     24       NEW_BURST, a new burst comes on the LLR stream
+3     29:28    NEW_SLOT, store slot that the new burst overwrites
+3     35:32    OLD_MASK, bit ``s`` names slot ``s`` as an older burst
+3     63:48    DIST, distance of each older slot in half-frames (0 to 15),
+               slot ``s`` in bits ``51 + 4s`` to ``48 + 4s``
+3     79:64    HYP_MASK, bit ``p`` selects hypothesis ``p``
+====  =======  ===============================================================
+
+Of the PDCCH fields, a PBCH job uses these:
+
+- CAND_ET (beat 0 bit 7) applies to the whole job as one candidate. Once a
+  hypothesis is detected, hypotheses not yet dispatched resolve as
+  HYP_SKIPPED.
+- DEADLINE and RESULT_ADDR keep their meaning.
+
+CAND_COUNT, SIZE_VALID, RNTI_VALID, the sizes, the RNTI masks, the RNTIs and
+CAND_ADDR are ignored, and no candidate table is read. DIST of a slot that
+OLD_MASK does not name, NEW_SLOT when NEW_BURST is 0, and every other bit of
+beat 3 are ignored. A PDCCH batch ignores beat 3 as before.
+
+The number of hypotheses ``H`` is the number of bits set in HYP_MASK. The
+reference of a job without a new burst is the time at distance 0, whether or
+not a stored burst lies there.
+
+PBCH job legality
+~~~~~~~~~~~~~~~~~
+
+A descriptor with KIND above 1 is illegal. A PBCH job is illegal when any of
+these holds:
+
+- CELL_ID is above 1007, or LMAX is 3;
+- HYP_MASK is zero;
+- NEW_BURST is 0 and OLD_MASK is zero;
+- NEW_BURST is 1 and OLD_MASK names NEW_SLOT;
+- OLD_MASK names a slot whose valid bit is clear;
+- HYP_MASK selects a ``p`` and OLD_MASK names a slot ``s`` with
+  ``p < DIST[s]``;
+- RESULT_ADDR is not 16-byte aligned.
+
+Every case gives one status with JOB_ILLEGAL and nothing else, as for an
+illegal PDCCH batch. No record or summary is written, the store and its
+valid bits are left as they were, and the job's LLR beats are dropped. The
+status shows the valid bits that the descriptor was checked against.
+
+Ordering
+~~~~~~~~
+
+At most one PBCH job is active at a time. A PBCH job is active from its
+acceptance until its status is handed to the status writer, which is before
+the status is written. A descriptor with KIND 1 that reaches acceptance while
+a PBCH job is active waits there, unvalidated, until that job's status has
+been handed over, and is then validated against the store as that job left
+it. Acceptance stays in ring order, so every
+descriptor behind a waiting PBCH job waits too, and LLR beats of the waiting
+job and of later batches are held with TREADY low under the ingest rules.
+The deadline of a waiting job runs only from its acceptance. A descriptor
+whose read failed is not treated as a PBCH job and is never held.
+
+While a PBCH job is active, PDCCH batches have one batch slot, so the next
+PDCCH batch lands only once the one beside the PBCH job has ended. Software
+that needs PDCCH throughput should not queue PBCH jobs back to back.
+
+SRCH_ABORT applies to an accepted PBCH job as to any open batch. A waiting
+PBCH job has not been accepted and runs later as a new job.
+
+The new burst
+~~~~~~~~~~~~~
+
+The new burst is sent as candidate 0 of the job's batch sequence number, 864
+LLRs in 54 full beats, under the stream rules of the search path. It is rate
+recovered as an AL 8 candidate into 512 stored LLRs and written to NEW_SLOT.
+
+- A wrong length or TKEEP, a missing TLAST, or a beat of a later batch that
+  ends ingest before candidate 0 is complete fails the burst as an LLR error,
+  with the LOG_LLR entry and counts of the search path. Every hypothesis of
+  the job resolves as HYP_LLR_ERROR.
+- An uncorrectable error in the staging accumulator fails the burst as a
+  memory error. Every hypothesis resolves as HYP_MEM_ERROR with a LOG_ECC
+  entry, as for a candidate's staging error.
+- Before candidate 0 ends, a beat with another candidate index is out of
+  range and is dropped and logged as for PDCCH.
+- Ingest of a PBCH job ends when candidate 0 ends. Later beats with its
+  sequence number are behind the ingest pointer and are dropped and counted
+  in CNT_LLR_DROP, without a log entry.
+- Beats with the sequence number of a job without a new burst are dropped
+  and counted in the same way.
+
+Each store slot has a valid bit. Combining reads only valid slots, so a torn
+or corrupt burst is never used.
+
+==============================================  ==========================
+event                                           valid bit
+==============================================  ==========================
+reset                                           every slot cleared
+start of a job with NEW_BURST set, within 20    NEW_SLOT cleared
+cycles of its acceptance
+new burst ends cleanly (right length, no        NEW_SLOT set
+ingest or staging error, batch not closed)
+uncorrectable store error while combining       that slot cleared
+==============================================  ==========================
+
+Nothing else changes a valid bit. The status bit NEW_STORED tells whether
+the new burst was stored. A host abort or a deadline that comes before the
+burst ends leaves NEW_SLOT clear. One that meets the burst's end may fall on
+either side of it, and NEW_STORED and SLOT_VALID in the status say which.
+
+Hypotheses
+~~~~~~~~~~
+
+Each selected ``p`` is one hypothesis. Its index ``h`` is the number of
+selected hypotheses below ``p``, so hypotheses are numbered in ascending
+``p`` from 0 to ``H - 1``. Hypothesis ``h`` has its record at
+``RESULT_ADDR + 32 h``, and its combined candidate is candidate ``h`` of the
+job's bank.
+
+A hypothesis is ready when the combiner has written its whole candidate and
+the program of its code has compiled. The combiner starts once the new burst
+has been stored, or at once for a job without a new burst, and writes the
+hypotheses in index order. Ready hypotheses are dispatched as PDCCH
+hypotheses are, older slot first and in index order, with these fields:
+
+==============  ==========================================================
+field           value
+==============  ==========================================================
+cand            ``h``
+al, n_log, e    AL 8, 9 (N = 512), 864
+mode, a, k      RM_REPEAT, 32, 56
+prog            the program compiled for N = 512, E = 864, K = 56, the
+                same as for a DCI of A = 32 at AL 8
+rnti_en, rnti   RNTI 0 only, value 0x0000
+threshold       THR_PBCH
+pbch            1
+==============  ==========================================================
+
+For a PBCH frame the CRC syndrome starts at zero instead of the program
+header's value, because TS 38.212 (NR; Multiplexing and channel coding)
+attaches the PBCH CRC24C in clause 7.1.3 without a ones prefix. Clauses
+cited without a document below are of TS 38.212. With one RNTI of value zero
+every masked check is a plain parity check, so all 24 CRC bits are checked
+against the syndrome and the winner's RNTI index is 0. The decoder then
+gives HYP_DETECTED or HYP_THRESHOLD against THR_PBCH, HYP_CRC_FAIL or
+HYP_EARLY_STOP as for PDCCH.
+
+A CRC-passing winner is post-processed before its record is written:
+
+#. The 32 payload bits are deinterleaved from the decoded bits as for a DCI
+   of A = 32. They are the payload as it entered CRC attachment (clause
+   7.1.3), and the record carries them as RAW.
+#. They are descrambled with the mask ``m[v(p)]`` of the job, the scrambling
+   of clause 7.1.2 for the SFN of hypothesis ``p`` (see "Scrambling masks").
+#. The interleaving of clause 7.1.1 is undone, which gives the PBCH payload
+   in the order of that clause, the MIB bits followed by the additional
+   timing bits. The record carries it as PAYLOAD.
+#. The decoded position, twice the SFN mod 8 plus the half-frame bit, is
+   read from the bits of PAYLOAD where clause 7.1.1 places them. If it
+   differs from ``p`` the outcome becomes HYP_TIMING, whatever the threshold
+   gave.
+
+Hypotheses whose combined candidates coincide decode to the same payload,
+and only the one whose ``p`` matches the decoded timing is detected.
+
+The outcome codes gain one value:
+
+=====  ================  =====================================================
+code   name              meaning
+=====  ================  =====================================================
+10     HYP_TIMING        CRC passed, decoded SFN mod 8 and half-frame bit
+                         differ from ``p`` (PBCH only)
+=====  ================  =====================================================
+
+HYP_TIMING is not an error outcome and does not count in the status's error
+count.
+
+Result record
+~~~~~~~~~~~~~
+
+A PBCH hypothesis's record keeps the 32-byte layout of the search path.
+
+====  =======  ===============================================================
+beat  bits     field
+====  =======  ===============================================================
+0     3:0      outcome, ``fth_hyp_code_e``
+0     4        a single memory error was corrected on this hypothesis
+0     13:8     hypothesis index ``h``
+0     19:14    candidate index, equal to ``h``
+0     21:20    size index, 0
+0     24:22    aggregation level code, 3 (AL 8)
+0     27:25    RNTI index, 0
+0     39:32    A, 32
+0     51:40    path metric
+0     55:52    ``p``
+0     95:64    PAYLOAD, PBCH payload in the order of clause 7.1.1, its first
+               bit in bit 64
+0     127:96   RAW, payload bits as they entered CRC attachment, the first
+               in bit 96
+1     127:0    zero
+====  =======  ===============================================================
+
+PAYLOAD, RAW and the metric are zero unless the outcome is HYP_DETECTED,
+HYP_THRESHOLD or HYP_TIMING. Bit 4 is also set when a corrected read of the
+burst store went into the hypothesis's candidate. ``p`` is written for every
+outcome.
+
+Ranked summary
+~~~~~~~~~~~~~~
+
+The summary of a PBCH job has the layout of the search path, with ``H`` as
+the hypothesis count and HYP_DETECTED hypotheses as its detections, ranked
+by ``(metric, hypothesis index)``. Each detection entry carries ``p`` in
+bits 27:24, which are zero for PDCCH batches. The duplicate bit is always 0,
+because detections of one job differ in ``p``.
+
+Status entry
+~~~~~~~~~~~~
+
+The search status gains three fields. They are zero unless the descriptor was
+read with KIND 1, so a PDCCH batch and a failed descriptor read leave them
+zero.
+
+=======  =====================================================================
+bits     field
+=======  =====================================================================
+14       PBCH, the descriptor was read with KIND 1
+15       NEW_STORED, the new burst was stored and its slot set valid
+51:48    SLOT_VALID, the store's valid bits when the status was formed
+=======  =====================================================================
+
+For JOB_ILLEGAL, SLOT_VALID holds the valid bits that the descriptor was
+checked against. The job codes are those of the search path. A PBCH job
+whose new burst failed completes with JOB_HYP_ERRORS.
+
+Registers
+~~~~~~~~~
+
+=======  ===============  ====  ==========  =================================
+offset   name             type  reset       fields
+=======  ===============  ====  ==========  =================================
+0x004    VERSION          RO    0x00010001  minor 1, PBCH jobs
+0x0D4    THR_PBCH         RW    0xFFF       11:0 false-alarm threshold of
+                                            PBCH hypotheses
+0x160    PBCH_STATE       RO    0           3:0 SLOT_VALID, 4 PBCH_ACTIVE
+0x164    CNT_UNC_STORE    RO    0           uncorrectable, burst store
+=======  ===============  ====  ==========  =================================
+
+PBCH_ACTIVE reads 1 while a PBCH job is active, and STATUS.SRCH_IDLE reads
+0 meanwhile. CNT_UNC_STORE counts store reads
+with an uncorrectable error and saturates like the other counters. Store
+reads also count in CNT_ECC_CORR and CNT_ECC_UNCORR. THR_PBCH resets to
+4095, so every CRC pass with the right timing is reported until the
+false-alarm study sets a shipped value.
+
+Error log entry
+~~~~~~~~~~~~~~~
+
+A new kind, 6 (LOG_STORE), is made for every store slot in which a combiner
+read finds an uncorrectable error. In ERRLOG_DATA0 its bits 5:4 give the
+store slot (in the engine field), bits 11:6 the hypothesis whose candidate
+was being formed, bit 12 the batch slot and bits 31:16 the batch sequence
+number.
+
+Aborts and errors
+~~~~~~~~~~~~~~~~~
+
+A host abort, the deadline and a failed record or summary write end a PBCH
+job as they end a PDCCH batch, and the combiner is running work of the job.
+It stops at a word boundary, and the job's status and the release of its
+bank wait until it has stopped, so a later batch never finds combiner writes
+in its bank. Hypotheses not yet dispatched resolve as HYP_ABORTED, whether or
+not their candidate was complete.
+
+An uncorrectable error in a store read stops the combiner in the same way.
+The hypothesis whose candidate was being formed and every later one resolve
+as HYP_LLR_ERROR. Hypotheses whose candidates were complete before the error
+are decoded normally, because their words passed the check. The valid bit of
+each slot with the error is cleared, each slot read with the error counts
+once in CNT_UNC_STORE and CNT_ECC_UNCORR, and each such slot makes one LOG_STORE
+entry, which also sets the interrupt's ERROR bit. The status is not written
+before these entries are in the log. The job's later hypotheses,
+and the next job, are correct without a reset, and a descriptor that names
+the cleared slot as an older burst is illegal until a burst has been stored
+there again.
+
+A reset ends every job with no status, as on the search path. It clears
+every valid bit and PBCH_ACTIVE, and the store scrubs itself with the other
+memories within the 2,048 cycles of STATUS.SCRUB_BUSY. After a reset every
+job that names an older slot is illegal until bursts have been stored again.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+- A stop (host abort, deadline or failed write) that meets the new burst's
+  end may fall on either side of it, and NEW_STORED says which.
+- When a stop and an uncorrectable store error come in the same cycle, the
+  unresolved hypotheses take HYP_ABORTED, and the error still clears its
+  slot, counts and logs.
+- A hypothesis whose candidate is completed in the cycle of a stop resolves
+  as HYP_ABORTED.
+- A detection under CAND_ET does not stop the combiner. The skipped
+  hypotheses' candidates are written but never loaded.
+- Two slots with an uncorrectable error in one read are both cleared and
+  counted, and their entries enter the log in slot order.
+- A PBCH job and a PDCCH batch never share the store or the combiner. Their
+  hypotheses, records and statuses interleave as for two batches.
+
+Register header
+~~~~~~~~~~~~~~~
+
+``sw/fth_regs.h`` takes these names when the feature lands:
+
+=============================  ==============================================
+name                           value
+=============================  ==============================================
+FTH_THR_PBCH                   0x0D4u
+FTH_PBCH_STATE                 0x160u
+FTH_CNT_UNC_STORE              0x164u
+FTH_PBCH_SLOT_VALID(v)         ``(v) & 0xFu``
+FTH_PBCH_ACTIVE                ``1u << 4``
+FTH_KIND_PDCCH, FTH_KIND_PBCH  0, 1 (descriptor byte 3)
+FTH_LMAX_4, _8, _64            0, 1, 2
+struct fth_pbch_fields         beat 3: ``uint16_t cell_id``, ``uint8_t
+                               lmax``, ``uint8_t burst`` (bit 0 NEW_BURST,
+                               bits 5:4 NEW_SLOT), ``uint8_t old_mask``,
+                               ``uint8_t reserved0``, ``uint16_t dist``,
+                               ``uint16_t hyp_mask``, ``uint8_t
+                               reserved1[6]``
+FTH_HYP_TIMING                 10
+FTH_LOG_STORE                  6
+FTH_STATUS_PBCH(w0)            ``((w0) >> 14) & 0x1u``
+FTH_STATUS_NEW_STORED(w0)      ``((w0) >> 15) & 0x1u``
+FTH_STATUS_SLOT_VALID(w1)      ``((w1) >> 16) & 0xFu``
+FTH_RESULT_P(w1)               ``((w1) >> 20) & 0xFu``
+FTH_SUMMARY_P(e)               ``((e) >> 24) & 0xFu``
+=============================  ==============================================
+
+``reserved0`` of ``struct fth_search_desc`` becomes ``kind``, and
+``reserved1`` becomes ``struct fth_pbch_fields``.
+
+Design
+------
+
+Combining arithmetic
+~~~~~~~~~~~~~~~~~~~~
+
+The combiner is defined here bit-exactly. The model and the RTL both follow
+this section.
+
+**Stored order.** A burst in the store and a candidate in the bank are 512
+stored LLRs in 32 words of 16, word ``w`` holding stored positions ``16w`` to
+``16w + 15`` with position ``16w + k`` in lane ``k``. This is the layout that
+fth_llr gives an AL 8 candidate, where position ``j`` holds received LLR
+``j`` plus received LLR ``j + 512`` when ``j < 352``. Each value is 8-bit two's
+complement in [-127, 127]. Bit ``j`` of a codeword in stored order is the
+coded bit that position ``j`` carries.
+
+**Encoding.** For a 32-bit vector ``x`` in the order of the payload entering
+CRC attachment, ``enc(x)`` is its PBCH codeword in stored order: CRC24C from
+a zero start (clause 7.1.3), then the channel coding and rate matching of
+clauses 7.1.4 and 7.1.5. ``enc`` is linear over GF(2), so ``enc(x)`` is the
+XOR of ``U[i] = enc(e_i)`` over the ones of ``x``, where ``e_i`` has a single
+one at bit ``i``.
+
+**Basis.** Per job the generator gives, for each word ``w``, these 16-bit
+basis words:
+
+- ``H[k]`` for ``k`` of 0 to 3 is word ``w`` of ``U[TPOS[k]]``. ``TPOS[k]``
+  is the position, after the interleaving of clause 7.1.1, of the timing bit
+  with weight ``2^k`` in ``p``, which is the half-frame bit for ``k = 0`` and
+  the SFN bit of weight ``2^(k-1)`` otherwise. These words do not depend on
+  the job.
+- ``S[v]`` for ``v`` of 0 to 3 is word ``w`` of ``enc(m[v])``, the codeword
+  of the job's scrambling mask for offset ``v``.
+
+**Flips.** For hypothesis ``p`` and a burst at distance ``D`` (0 for the new
+burst), let ``q = p - D``. Its flip word is
+
+``F = XOR of H[k] over the bits k set in (p xor q), xor S[v(p)] xor S[v(q)]``
+
+where ``v(x)`` is the scrambling offset that clause 7.1.2 gives a burst at
+position ``x``. ``F`` is word ``w`` of the codeword difference between a
+burst at ``q`` and a burst at ``p`` of the same MIB, because the payloads of
+the two differ only in the timing bits that ``p`` and ``q`` change and in the
+scrambling masks of their offsets. ``F`` is zero when ``D`` is 0.
+
+**Sum.** Lane ``k`` of combined word ``w`` of hypothesis ``p`` is
+
+``sat( sum over bursts b of (F_b[k] ? -L_b[k] : L_b[k]) )``
+
+where ``L_b[k]`` is the stored value, the sum is exact (10 bits hold four
+terms), and ``sat`` limits once to [-127, 127]. The order of the bursts
+therefore never matters. A value of -127 negates to 127, so no negation
+overflows.
+
+**Order and layout.** The combiner forms hypotheses in index order. For
+hypothesis ``h`` it reads word ``w`` of every combined slot in one cycle, for
+``w`` from 0 to 31, and writes combined word ``w`` to bank word
+``32 h + w``. Every word of the candidate is written once, and no other word
+of the bank is written. The candidate then has the layout of a stored AL 8
+candidate, so an engine load of N = 512, E = 864 and RM_REPEAT reads it,
+applies no puncturing or shortening and sub-block deinterleaves it into
+natural order exactly as for a PDCCH candidate.
+
+Scrambling masks
+~~~~~~~~~~~~~~~~
+
+``m[v]`` for ``v`` of 0 to 3 is the 32-bit vector by which clause 7.1.2
+scrambles the payload of a burst with scrambling offset ``v``, for the job's
+CELL_ID and L_max, in the order of the payload entering CRC attachment, with
+zeros at the positions that the clause leaves unscrambled. It is built from
+the pseudo-random sequence of clause 5.2.1 of TS 38.211 (NR; Physical
+channels and modulation), with its initial value from the cell ID as clause
+7.1.2 gives. fth_pbch jumps over the sequence's initial offset with a
+constant GF(2) matrix on the generator state, taken from the constant table,
+rather than stepping through it. fth_srch descrambles a decoded payload with
+the same masks.
+
+Constant table
+~~~~~~~~~~~~~~
+
+The PBCH code is fixed, so everything of it except the cell-dependent masks
+is a generated constant package, ``fth_pbch_tables_pkg``, committed with its
+generator. The generator takes its rules from the standard sources of the
+project and is run by ``make vectors``.
+
+=====================  ======================================================
+constant               content
+=====================  ======================================================
+PBCH_UNIT[32][32]      ``U[i]`` for each payload position ``i``, as 32 words
+                       of 16 bits in stored order (16,384 bits)
+PBCH_TPOS[4]           ``TPOS[k]``
+PBCH_V[16]             ``v(x)`` for each position ``x``
+PBCH_ILV[32]           the interleaver of clause 7.1.1, the position after
+                       interleaving of each payload bit
+PBCH_SCR[3][32]        for each LMAX code and payload position, its index in
+                       the scrambling sequence or a mark that it is left out,
+                       and the sequence length per offset
+PBCH_JUMP              the jump of the sequence generator over its initial
+                       offset
+=====================  ======================================================
+
+The decoder does not use this table. It runs the program that fth_frz
+compiles for N = 512, E = 864, K = 56, so two sources describe one code. A
+check in the fth_frz unit test compiles that program, rebuilds every
+``U[i]`` from the program's information positions and CRC entries with the
+model's polar transform and sub-block interleaver, and compares each with
+PBCH_UNIT. It also checks that the header syndrome is the only part of the
+program that a PBCH frame replaces.
+
+fth_pbch
+~~~~~~~~
+
+fth_pbch holds the burst store, builds the scrambling masks of the job and
+runs the combiner. It has one PBCH job at a time.
+
+================  ============================================================
+module            role
+================  ============================================================
+fth_pbch          job state, valid bits, events to fth_srch, counts and log
+fth_pbch_store    four store slots
+fth_pbch_scramble scrambling masks of the job
+fth_pbch_combine  basis words, flips, sums and bank writes
+================  ============================================================
+
+**Store.** Each slot is one ``fth_ram_1r1w`` of 32 words of 128 bits with
+SECDED (137 bits), on three fakeregfile_32x46 macros like the staging
+accumulator, twelve macros in all. The write port takes the staging writes
+of a new burst and the read port serves the combiner, and a slot of its own
+for each burst lets the combiner read word ``w`` of every burst in one
+cycle. The wrappers scrub themselves in 32 cycles after reset. The store
+does not rely on the scrub, because a slot is read only while valid and is
+valid only after all 32 of its words have been written.
+
+**Masks.** The masks of a job are ready within 8 cycles of its start and hold
+until its end. A job without a new burst starts combining after them.
+
+**Combiner pipeline.** A word read in cycle ``t`` is checked and corrected in
+``t + 1``, flipped in ``t + 2``, summed and limited in ``t + 3`` and presented
+to fth_llr in ``t + 4``, which writes it in ``t + 5``. The basis words of
+word ``w`` are formed from PBCH_UNIT and the masks alongside the read, 64
+XOR trees of 32 inputs for ``S`` and four table rows for ``H``, and the flip
+selects of each burst are fixed for a whole hypothesis. Hypotheses follow
+each other without a gap, so a job of ``H`` hypotheses reads for ``32 H``
+cycles, and hypothesis ``h`` is ready ``32 h + 37`` cycles after combining
+starts.
+
+Ports to fth_srch. Every event is a one-cycle pulse without backpressure.
+
+=================================  ===  =========================================
+port                               dir  meaning
+=================================  ===  =========================================
+i_job_valid                        in   an accepted PBCH job starts, only while
+                                        ``o_idle`` is high
+i_job                              in   ``fth_pbch_job_t``: batch slot, bank,
+                                        sequence number, CELL_ID, LMAX,
+                                        NEW_BURST, NEW_SLOT, OLD_MASK, DIST,
+                                        HYP_MASK
+o_idle                             out  no job in the unit
+o_slot_valid[4]                    out  valid bits of the store slots
+o_scramble_valid, o_scramble[4]    out  masks ``m[0]`` to ``m[3]`` of the job,
+                                        32 bits each, ``m[0]`` in the low bits
+o_burst_valid, o_burst_code        out  outcome of the new burst,
+                                        ``fth_burst_code_e``
+o_hyp_valid, o_hyp_index,          out  candidate of hypothesis ``h`` written,
+o_hyp_corr                              and whether a corrected store read
+                                        went into it
+o_fail_valid, o_fail_index         out  uncorrectable store error while
+                                        forming hypothesis ``h``, which and
+                                        every later hypothesis fail
+i_stop_valid                       in   the job's slot has stopped (host abort,
+                                        deadline, failed write)
+o_done_valid                       out  the job has ended in the unit
+=================================  ===  =========================================
+
+Ports to fth_llr. Neither direction has backpressure.
+
+=================================  ===  =========================================
+port                               dir  meaning
+=================================  ===  =========================================
+i_store_wr_valid, i_store_wr       in   ``fth_store_wr_t``: slot, word and 16
+                                        stored LLRs of a new burst, at most one
+                                        a cycle
+i_burst_valid, i_burst_code        in   outcome of the new burst, after its
+                                        last store write
+o_bank_wr_valid, o_bank_wr         out  ``fth_bank_wr_t``: bank, bank word
+                                        ``32 h + w`` and 16 combined LLRs,
+                                        written in the next cycle
+=================================  ===  =========================================
+
+Ports to fth_csr, fth_top_cnt and fth_ras.
+
+=================================  ===  =========================================
+port                               dir  meaning
+=================================  ===  =========================================
+o_ecc_corr_inc                     out  corrected store reads (0 to 4)
+o_ecc_uncorr_inc                   out  uncorrectable store reads (0 to 4),
+                                        for CNT_ECC_UNCORR and CNT_UNC_STORE
+o_log_valid, i_log_ready,          both one error port of fth_csr, LOG_STORE
+o_log_word                              entries
+o_slot_valid                       out  PBCH_STATE.SLOT_VALID
+i_scrub_busy                       in   STATUS.SCRUB_BUSY, checked by an
+                                        assertion only
+=================================  ===  =========================================
+
+``fth_burst_code_e`` is BURST_STORED (0), BURST_LLR_ERROR (1),
+BURST_MEM_ERROR (2) or BURST_CLOSED (3, the batch was closed before the
+burst ended).
+
+**Job sequence.** A job starts at ``i_job_valid``, which fth_srch sends once
+the slot has expanded its hypotheses, and the valid bit of NEW_SLOT clears
+in that cycle. With a new burst it waits for ``i_burst_valid``.
+BURST_STORED sets the valid bit and starts combining. Any other code ends the
+job, and fth_srch fails or has aborted its hypotheses. Combining runs to the
+last hypothesis unless a stop or a store error ends it. ``o_done_valid``
+comes when no bank or store write of the job is left, the burst outcome (if
+owed) has arrived and every LOG_STORE entry has been taken, and ``o_idle``
+rises in the next cycle.
+
+**Stop.** From the cycle after ``i_stop_valid`` no store read starts and no
+hypothesis event is sent. Words already read are written, so
+``o_done_valid`` follows within 6 cycles, or later while a burst outcome or
+a log entry is still owed. fth_llr sends BURST_CLOSED for a burst cut by the
+close.
+
+**Store error.** An uncorrectable word found in the correct stage stops the
+reads in the next cycle, and that word and the words after it in the
+pipeline are not written. ``o_fail_valid`` names the hypothesis being
+formed, the valid bits of the failing slots clear at the same edge, the
+counts leave in that cycle, and one LOG_STORE entry per failing slot waits
+on the log port in slot order. Words of the failed hypothesis already
+written stay in the bank, where nothing loads them.
+
+What can meet in the unit:
+
+- A store slot's write and read never meet, because combining starts after
+  the burst outcome, which follows the last store write, and a job reads
+  NEW_SLOT only then. The scrub ends before any job can start.
+- The three changes of a valid bit come in job order and never in one
+  cycle.
+- A combiner bank write and a staging write never meet in one bank, because
+  a PBCH batch's staging writes go to the store and no other batch is bound
+  to the job's bank. fth_llr asserts this.
+- A combiner bank write and engine loads of the same bank meet on a
+  sub-bank. The write wins and the loads read other sub-banks in that
+  cycle, as for a staging write, because the write is presented a cycle
+  ahead.
+- A stop and a store error: both take effect, and fth_srch resolves the
+  hypotheses as HYP_ABORTED.
+
+Assertions: ``i_job_valid`` only while idle and not scrubbing, no store write
+to a slot being read, at most one store write and one bank write a cycle, a
+bank word inside candidates 0 to ``H - 1`` of the job's bank, hypothesis
+events in index order and never after a stop or a failure, one burst outcome
+per job with a new burst, exactly one ``o_done_valid`` per job, and no bank
+write after it.
+
+Changes to other units
+~~~~~~~~~~~~~~~~~~~~~~
+
+**fth_srch.**
+
+- Acceptance decodes KIND, applies the PBCH legality rules with
+  ``o_slot_valid`` of fth_pbch, and holds a KIND 1 header in the intake while
+  a PBCH job is active. A failed read takes no part in this.
+- A legal PBCH job becomes a slot batch of ``H`` candidates at AL 8, each
+  enabling size 0 with A = 32, and one valid RNTI of value 0 with mask 1. So
+  expansion, the program table and dispatch are unchanged. The slot keeps
+  ``p`` for each hypothesis and the kind, and the dispatch carries
+  ``pbch`` and THR_PBCH.
+- The LLRs-ready bits of a PBCH slot are set by ``o_hyp_valid`` and never by
+  candidate events. BURST_LLR_ERROR drops every hypothesis as
+  HYP_LLR_ERROR, BURST_MEM_ERROR as HYP_MEM_ERROR with LOG_ECC entries of
+  engine 0, and ``o_fail_valid`` drops the hypotheses from ``o_fail_index``
+  on as HYP_LLR_ERROR. Drops meet aborts as they do today.
+- The fth_llr outcome of a PBCH job is bound when NEW_BURST is set, with
+  ``pbch``, NEW_SLOT, one candidate and AL 8, and not bound otherwise.
+- Every abort of the slot (host abort, deadline, failed write) also pulses
+  ``i_stop_valid``. The summary, the status and the bank release of a PBCH
+  slot wait for ``o_done_valid``.
+- Records of PBCH hypotheses pass a post-processing stage after the DCI
+  deinterleaver: XOR with the mask of ``v(p)``, the fixed wiring of PBCH_ILV,
+  and the timing compare. It adds two cycles to a record with a payload.
+- The ranking sets no duplicate for a PBCH slot and gives ``p`` to the
+  summary.
+- New ports: ``i_threshold[6]`` (THR_PBCH last), the fth_pbch job port and
+  PBCH_STATE.PBCH_ACTIVE. SRCH_IDLE also waits for an active PBCH job.
+
+**fth_pe and fth_crc.** ``fth_dispatch_t`` gains ``pbch``, and fth_pe drives
+``i_init_syndrome`` of fth_crc with zero for a PBCH frame instead of the
+program header. fth_crc has no new port. Its PBCH mode is the start of a
+frame with a zero syndrome, RNTI enables 0x01 and RNTI 0 of value 0, and the
+rules of fth_crc then check every CRC bit as a parity bit. The engine returns
+HYP_DETECTED or HYP_THRESHOLD, never HYP_TIMING, so the good-result streak of
+fth_ras is unchanged.
+
+**fth_llr.**
+
+- ``fth_llr_batch_t`` gains ``pbch`` and the store slot. A PBCH batch has
+  one candidate at AL 8.
+- The staging writes of a PBCH batch go to the store port instead of the
+  bank, in the same order and cycles. Its candidate event goes to fth_pbch
+  as the burst outcome instead of to fth_srch, and a close before the burst
+  ends gives BURST_CLOSED once the staging pipeline holds nothing of the
+  burst.
+- Ingest of a PBCH batch ends at its burst outcome. The end event follows
+  and the ingest pointer moves on, so the next batch's beats need not wait
+  for a close.
+- A write port from fth_pbch into the banks. A write presented in cycle
+  ``t`` is written in ``t + 1``, and the loads leave its sub-bank free as
+  they do for the staging write of the next cycle.
+
+**fth_dma.** ``srch_desc_merge`` decodes KIND from beat 0 and the PBCH fields
+from beat 3 into ``fth_srch_desc_t``. ``srch_cand_beats`` is zero for a KIND
+other than 0, so no table is read. Records, summaries and statuses keep
+their sizes.
+
+**fth_csr.** THR_PBCH (an ``o_threshold`` of six entries), PBCH_STATE,
+CNT_UNC_STORE (``fth_cnt_e`` grows to five bits and 17 counters), VERSION
+minor 1 and the log kind LOG_STORE. fth_top gives fth_pbch a log port of its
+own (``LOG_PORTS`` of 4). The largest CNT_ECC_UNCORR increment grows by 4
+and still fits ``CNT_INC_W``.
+
+**fth_ras.** No change. The store wrappers scrub themselves in 32 cycles,
+well inside ``SCRUB_CYCLES``, and their ECC events go to fth_top_cnt like
+those of the other units.
+
+**Packages.** ``fth_pkg`` gains HYP_TIMING, ``pbch`` in ``fth_dispatch_t``,
+the PBCH constants (A of 32, K of 56, E of 864, 16 hypotheses, 4 store slots
+of 32 words, cell ID limit 1007), ``fth_pbch_job_t``, ``fth_store_wr_t``,
+``fth_bank_wr_t`` and ``fth_burst_code_e``. ``fth_if_pkg`` gains KIND and the
+PBCH fields in ``fth_srch_desc_t``, the status fields, LOG_STORE and
+CNT_UNC_STORE.
+
+Memories
+~~~~~~~~
+
+=============  =====  ===========================  ============================
+memory         count  size each                    form
+=============  =====  ===========================  ============================
+burst store    4      32 x 128 bits                1R1W register files, SECDED,
+                                                   3 fakeregfile_32x46 each
+unit codeword  1      32 x 512 bits                constant table in logic
+table
+=============  =====  ===========================  ============================
+
+Cycle budget
+~~~~~~~~~~~~
+
+The design target is a status within 5,000 cycles of the last LLR for a job
+of four bursts 20 ms apart with every legal hypothesis on idle engines. The
+older bursts are then 4, 8 and 12 half-frames back, so ``p`` of 12 to 15 are
+legal and the job has four hypotheses. We count from the cycle in which the
+last beat of the new burst is taken, with no other batch open, the program
+compiled before that beat, and the memory model answering a write in about
+20 cycles. The engine's cycle model (``dv/scripts/cycle_model.py``), run on
+A = 32 at AL 8, gives 539 cycles from dispatch to result on an idle engine,
+with 27 leaves, 19 of them with splits, and 48 split steps. This figure is
+not measured. We also give each figure at 880 cycles, about the measured
+decode of the largest DCI, as a margin for the model.
+
+================================================  ==========  ==========
+step                                              at 539      at 880
+================================================  ==========  ==========
+last store write, 3 cycles after its beat         3           3
+burst outcome registered, combining starts        5           5
+hypothesis 3 written (``5 + 32 x 3 + 37``)        138         138
+hypothesis 3 dispatched to an idle engine         142         142
+its result                                        681         1,022
+record with payload, including the timing check   708         1,049
+record, summary and status writes with B          about 780   about 1,120
+================================================  ==========  ==========
+
+The target is met with 3,880 to 4,220 cycles to spare, and the plan needs no
+change for it. Two cases are slower:
+
+- If the descriptor is accepted just before the burst, the compile of the
+  N = 512 program (up to about 345 cycles) ends about 290 cycles after the
+  last LLR, and every dispatch waits for it. The status then comes at about
+  935 or 1,275 cycles.
+- The largest job has 16 hypotheses, for example one new burst with every
+  ``p`` selected. Hypothesis ``h`` is ready at ``42 + 32 h``, the last at
+  522. Counting one frame per engine only, each engine decodes four
+  hypotheses back to back from its first dispatch at 142 at the latest, and
+  the last result comes at ``142 + 3 x 544 + 539 = 2,313`` (3,677 at 880).
+  The status follows at about 2,420 (3,780), or about 2,570 (3,930) with the
+  late compile. The second frames only shorten this.
+
+With the plan's word-major order, where every candidate is complete only
+after all 512 writes, the target case would post at about 1,510 cycles at
+880 and the 16-hypothesis job at about 4,160. It would still meet the
+target, with 840 cycles to spare in the 16-hypothesis job instead of 1,220. The combiner is not on the path
+otherwise, and the mask generator runs at acceptance, before the burst.
+
+Decisions
+~~~~~~~~~
+
+Where the plan was silent or wrong we decided as follows.
+
+- Hypothesis ``h`` is the rank of ``p`` among the selected ones, and it
+  names the record and the bank candidate, because records, counts and the
+  summary then stay dense as for PDCCH.
+- The combiner writes hypothesis by hypothesis instead of reading each word
+  index once for every hypothesis, because the first hypothesis is then
+  ready after 32 writes instead of 512.
+- The constant table holds the 32 unit codewords in stored order instead of
+  the information positions and interleavers, because the generator then
+  needs only XORs per word and keeps no basis memory that would need
+  protection.
+- The valid bit of NEW_SLOT clears at acceptance rather than at the first
+  store write, so that a clear valid bit and NEW_STORED of 0 always go
+  together, whatever the stream timing.
+- A burst whose clean end meets an abort stays stored, because its outcome
+  follows its last write and nothing is torn.
+- Ingest of a PBCH job ends at its burst outcome, because ingest of a batch
+  otherwise ends only at the next batch's first beat or at a close, and the
+  combiner would wait for the demodulator.
+- A job without a new burst needs at least one older slot and decodes the
+  payload at distance 0, which need not hold a burst, because the arithmetic
+  only needs one reference. Every ``p`` at or above the largest distance is
+  then legal.
+- Without a new burst OLD_MASK may name all four slots, because the limit
+  is the four bursts that the store holds.
+- A job without a new burst is passed to fth_llr as not bound, so beats sent
+  under its sequence number are dropped and counted like those of a failed
+  batch.
+- Distance 0 and equal distances are legal for older slots, because such
+  bursts combine without flips and need no rule of their own.
+- A CRC pass with the wrong timing gets its own outcome, HYP_TIMING, with
+  its payload and metric, and the timing compare comes before the
+  threshold, because a wrong timing is never a detection and its payload
+  shows software the timing that was found.
+- The duplicate bit is always 0 for PBCH, because detections of one job
+  differ in ``p``.
+- CAND_ET treats the job as one candidate, because at most one hypothesis
+  of a job can be right.
+- A store error fails only the hypotheses whose candidates were not
+  complete, because complete candidates were formed from words that passed
+  their check.
+- A waiting PBCH job holds the intake in ring order, because acceptance and
+  the outcome queue of fth_llr keep sequence order.
+- KIND takes the reserved byte 31:24 of beat 0, because software already
+  sees it as a byte and it leaves room for more kinds.
+- fth_crc keeps its ports, because a masked check against one all-zero RNTI
+  is a plain parity check.
+- A descriptor whose read failed is never held or treated as PBCH, because
+  its kind cannot be trusted and it touches nothing in the store.
+- The status carries SLOT_VALID and the register map PBCH_STATE, because
+  software must see slots that a store error cleared.
+- VERSION moves to minor 1, so software can tell a build with PBCH jobs.
+- The status waits for the LOG_STORE entries, so it never posts ahead of the
+  log entry of the error that it reports.
+- The store is four 1R1W slots, because the combiner reads a word of every
+  burst in each cycle while a new burst can be written into its own slot.
