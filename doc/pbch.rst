@@ -115,11 +115,11 @@ acceptance until its status is handed to the status writer, which is before
 the status is written. A descriptor with KIND 1 that reaches acceptance while
 a PBCH job is active waits there, unvalidated, until that job's status has
 been handed over, and is then validated against the store as that job left
-it. Acceptance stays in ring order, so every
-descriptor behind a waiting PBCH job waits too, and LLR beats of the waiting
-job and of later batches are held with TREADY low under the ingest rules.
-The deadline of a waiting job runs only from its acceptance. A descriptor
-whose read failed is not treated as a PBCH job and is never held.
+it. Acceptance stays in ring order, so every descriptor behind a waiting
+PBCH job waits too, and LLR beats of the waiting job and of later batches are
+held with TREADY low under the ingest rules. The deadline of a waiting job
+runs only from its acceptance. A descriptor whose read failed is not treated
+as a PBCH job, so it never waits for an active one.
 
 While a PBCH job is active, PDCCH batches have one batch slot, so the next
 PDCCH batch lands only once the one beside the PBCH job has ended. Software
@@ -308,11 +308,10 @@ offset   name             type  reset       fields
 =======  ===============  ====  ==========  =================================
 
 PBCH_ACTIVE reads 1 while a PBCH job is active, and STATUS.SRCH_IDLE reads
-0 meanwhile. CNT_UNC_STORE counts store reads
-with an uncorrectable error and saturates like the other counters. Store
-reads also count in CNT_ECC_CORR and CNT_ECC_UNCORR. THR_PBCH resets to
-4095, so every CRC pass with the right timing is reported until the
-false-alarm study sets a shipped value.
+0 meanwhile. CNT_UNC_STORE counts store reads with an uncorrectable error and
+saturates like the other counters. Store reads also count in CNT_ECC_CORR and
+CNT_ECC_UNCORR. THR_PBCH resets to 4095, which no metric exceeds, and the
+false-alarm study on the model sets its shipped value.
 
 Error log entry
 ~~~~~~~~~~~~~~~
@@ -338,12 +337,13 @@ The hypothesis whose candidate was being formed and every later one resolve
 as HYP_LLR_ERROR. Hypotheses whose candidates were complete before the error
 are decoded normally, because their words passed the check. The valid bit of
 each slot with the error is cleared, each slot read with the error counts
-once in CNT_UNC_STORE and CNT_ECC_UNCORR, and each such slot makes one LOG_STORE
-entry, which also sets the interrupt's ERROR bit. The status is not written
-before these entries are in the log. The job's later hypotheses,
-and the next job, are correct without a reset, and a descriptor that names
-the cleared slot as an older burst is illegal until a burst has been stored
-there again.
+once in CNT_UNC_STORE and CNT_ECC_UNCORR, and each such slot makes one
+LOG_STORE entry, which also sets the interrupt's ERROR bit. The status is not
+written before these entries are in the log. The job's remaining decodes and
+the next job are correct without a reset, and a descriptor that names the
+cleared slot as an older burst is illegal until a burst has been stored
+there again. The failed records and the LOG_STORE entries fall under the
+recovery bound of the search path.
 
 A reset ends every job with no status, as on the search path. It clears
 every valid bit and PBCH_ACTIVE, and the store scrubs itself with the other
@@ -507,8 +507,9 @@ compiles for N = 512, E = 864, K = 56, so two sources describe one code. A
 check in the fth_frz unit test compiles that program, rebuilds every
 ``U[i]`` from the program's information positions and CRC entries with the
 model's polar transform and sub-block interleaver, and compares each with
-PBCH_UNIT. It also checks that the header syndrome is the only part of the
-program that a PBCH frame replaces.
+PBCH_UNIT. It also checks that the program's generator columns are those of
+the PBCH CRC, so that a zero start syndrome is the only change that a PBCH
+frame needs.
 
 fth_pbch
 ~~~~~~~~
@@ -516,14 +517,14 @@ fth_pbch
 fth_pbch holds the burst store, builds the scrambling masks of the job and
 runs the combiner. It has one PBCH job at a time.
 
-================  ============================================================
-module            role
-================  ============================================================
-fth_pbch          job state, valid bits, events to fth_srch, counts and log
-fth_pbch_store    four store slots
-fth_pbch_scramble scrambling masks of the job
-fth_pbch_combine  basis words, flips, sums and bank writes
-================  ============================================================
+==================  ==========================================================
+module              role
+==================  ==========================================================
+fth_pbch            job state, valid bits, events to fth_srch, counts and log
+fth_pbch_store      four store slots
+fth_pbch_scramble   scrambling masks of the job
+fth_pbch_combine    basis words, flips, sums and bank writes
+==================  ==========================================================
 
 **Store.** Each slot is one ``fth_ram_1r1w`` of 32 words of 128 bits with
 SECDED (137 bits), on three fakeregfile_32x46 macros like the staging
@@ -547,63 +548,65 @@ each other without a gap, so a job of ``H`` hypotheses reads for ``32 H``
 cycles, and hypothesis ``h`` is ready ``32 h + 37`` cycles after combining
 starts.
 
-Ports to fth_srch. Every event is a one-cycle pulse without backpressure.
+**Ports to fth_srch.** Every event is a one-cycle pulse without
+backpressure.
 
-=================================  ===  =========================================
-port                               dir  meaning
-=================================  ===  =========================================
-i_job_valid                        in   an accepted PBCH job starts, only while
-                                        ``o_idle`` is high
-i_job                              in   ``fth_pbch_job_t``: batch slot, bank,
-                                        sequence number, CELL_ID, LMAX,
-                                        NEW_BURST, NEW_SLOT, OLD_MASK, DIST,
-                                        HYP_MASK
-o_idle                             out  no job in the unit
-o_slot_valid[4]                    out  valid bits of the store slots
-o_scramble_valid, o_scramble[4]    out  masks ``m[0]`` to ``m[3]`` of the job,
-                                        32 bits each, ``m[0]`` in the low bits
-o_burst_valid, o_burst_code        out  outcome of the new burst,
-                                        ``fth_burst_code_e``
-o_hyp_valid, o_hyp_index,          out  candidate of hypothesis ``h`` written,
-o_hyp_corr                              and whether a corrected store read
-                                        went into it
-o_fail_valid, o_fail_index         out  uncorrectable store error while
-                                        forming hypothesis ``h``, which and
-                                        every later hypothesis fail
-i_stop_valid                       in   the job's slot has stopped (host abort,
-                                        deadline, failed write)
-o_done_valid                       out  the job has ended in the unit
-=================================  ===  =========================================
+=================================  ====  =========================================
+port                               dir   meaning
+=================================  ====  =========================================
+i_job_valid                        in    an accepted PBCH job starts, only while
+                                         ``o_idle`` is high
+i_job                              in    ``fth_pbch_job_t``: batch slot, bank,
+                                         sequence number, CELL_ID, LMAX,
+                                         NEW_BURST, NEW_SLOT, OLD_MASK, DIST,
+                                         HYP_MASK
+o_idle                             out   no job in the unit
+o_slot_valid[4]                    out   valid bits of the store slots
+o_scramble_valid, o_scramble[4]    out   masks ``m[0]`` to ``m[3]`` of the job,
+                                         32 bits each, ``m[0]`` in the low bits
+o_burst_valid, o_burst_code        out   outcome of the new burst,
+                                         ``fth_burst_code_e``
+o_hyp_valid, o_hyp_index,          out   candidate of hypothesis ``h`` written,
+o_hyp_corr                               and whether a corrected store read
+                                         went into it
+o_fail_valid, o_fail_index         out   uncorrectable store error while
+                                         forming hypothesis ``h``, which and
+                                         every later hypothesis fail
+i_stop_valid                       in    the job's slot has stopped (host abort,
+                                         deadline, failed write)
+o_done_valid                       out   the job has ended in the unit
+=================================  ====  =========================================
 
-Ports to fth_llr. Neither direction has backpressure.
+**Ports to fth_llr.** Neither direction has backpressure.
 
-=================================  ===  =========================================
-port                               dir  meaning
-=================================  ===  =========================================
-i_store_wr_valid, i_store_wr       in   ``fth_store_wr_t``: slot, word and 16
-                                        stored LLRs of a new burst, at most one
-                                        a cycle
-i_burst_valid, i_burst_code        in   outcome of the new burst, after its
-                                        last store write
-o_bank_wr_valid, o_bank_wr         out  ``fth_bank_wr_t``: bank, bank word
-                                        ``32 h + w`` and 16 combined LLRs,
-                                        written in the next cycle
-=================================  ===  =========================================
+=================================  ====  =========================================
+port                               dir   meaning
+=================================  ====  =========================================
+i_store_wr_valid, i_store_wr       in    ``fth_store_wr_t``: slot, word and 16
+                                         stored LLRs of a new burst, at most one
+                                         a cycle
+i_burst_valid, i_burst_code        in    outcome of the new burst, after its
+                                         last store write
+o_bank_wr_valid, o_bank_wr         out   ``fth_bank_wr_t``: bank, bank word
+                                         ``32 h + w`` and 16 combined LLRs,
+                                         written in the next cycle
+=================================  ====  =========================================
 
-Ports to fth_csr, fth_top_cnt and fth_ras.
+**Ports to fth_csr, fth_top_cnt and fth_ras.**
 
-=================================  ===  =========================================
-port                               dir  meaning
-=================================  ===  =========================================
-o_ecc_corr_inc                     out  corrected store reads (0 to 4)
-o_ecc_uncorr_inc                   out  uncorrectable store reads (0 to 4),
-                                        for CNT_ECC_UNCORR and CNT_UNC_STORE
-o_log_valid, i_log_ready,          both one error port of fth_csr, LOG_STORE
-o_log_word                              entries
-o_slot_valid                       out  PBCH_STATE.SLOT_VALID
-i_scrub_busy                       in   STATUS.SCRUB_BUSY, checked by an
-                                        assertion only
-=================================  ===  =========================================
+=================================  ====  =========================================
+port                               dir   meaning
+=================================  ====  =========================================
+o_ecc_corr_inc                     out   corrected store reads (0 to 4)
+o_ecc_uncorr_inc                   out   uncorrectable store reads (0 to 4),
+                                         for CNT_ECC_UNCORR and CNT_UNC_STORE
+o_log_valid, i_log_ready,          both  one error port of fth_csr, LOG_STORE
+o_log_word                               entries
+o_slot_valid                       out   the port above, also read for
+                                         PBCH_STATE.SLOT_VALID
+i_scrub_busy                       in    STATUS.SCRUB_BUSY, checked by an
+                                         assertion only
+=================================  ====  =========================================
 
 ``fth_burst_code_e`` is BURST_STORED (0), BURST_LLR_ERROR (1),
 BURST_MEM_ERROR (2) or BURST_CLOSED (3, the batch was closed before the
@@ -647,8 +650,8 @@ What can meet in the unit:
   sub-bank. The write wins and the loads read other sub-banks in that
   cycle, as for a staging write, because the write is presented a cycle
   ahead.
-- A stop and a store error: both take effect, and fth_srch resolves the
-  hypotheses as HYP_ABORTED.
+- When a stop and a store error meet, both take effect, and fth_srch
+  resolves the hypotheses as HYP_ABORTED.
 
 Assertions: ``i_job_valid`` only while idle and not scrubbing, no store write
 to a slot being read, at most one store write and one bank write a cycle, a
@@ -675,6 +678,10 @@ Changes to other units
   HYP_LLR_ERROR, BURST_MEM_ERROR as HYP_MEM_ERROR with LOG_ECC entries of
   engine 0, and ``o_fail_valid`` drops the hypotheses from ``o_fail_index``
   on as HYP_LLR_ERROR. Drops meet aborts as they do today.
+- The skip of a detection under CAND_ET covers every hypothesis of a PBCH
+  slot, although each has a candidate of its own.
+- A requeued PBCH hypothesis loads its candidate again, which stays in the
+  bank until the job ends.
 - The fth_llr outcome of a PBCH job is bound when NEW_BURST is set, with
   ``pbch``, NEW_SLOT, one candidate and AL 8, and not bound otherwise.
 - Every abort of the slot (host abort, deadline, failed write) also pulses
@@ -717,9 +724,9 @@ from beat 3 into ``fth_srch_desc_t``. ``srch_cand_beats`` is zero for a KIND
 other than 0, so no table is read. Records, summaries and statuses keep
 their sizes.
 
-**fth_csr.** THR_PBCH (an ``o_threshold`` of six entries), PBCH_STATE,
-CNT_UNC_STORE (``fth_cnt_e`` grows to five bits and 17 counters), VERSION
-minor 1 and the log kind LOG_STORE. fth_top gives fth_pbch a log port of its
+**fth_csr.** The unit gains THR_PBCH (an ``o_threshold`` of six entries),
+PBCH_STATE, CNT_UNC_STORE (``fth_cnt_e`` grows to five bits and 17
+counters), VERSION minor 1 and the log kind LOG_STORE. fth_top gives fth_pbch a log port of its
 own (``LOG_PORTS`` of 4). The largest CNT_ECC_UNCORR increment grows by 4
 and still fits ``CNT_INC_W``.
 
@@ -742,8 +749,7 @@ memory         count  size each                    form
 =============  =====  ===========================  ============================
 burst store    4      32 x 128 bits                1R1W register files, SECDED,
                                                    3 fakeregfile_32x46 each
-unit codeword  1      32 x 512 bits                constant table in logic
-table
+unit table     1      32 x 512 bits                constant table in logic
 =============  =====  ===========================  ============================
 
 Cycle budget
@@ -791,8 +797,9 @@ change for it. Two cases are slower:
 With the plan's word-major order, where every candidate is complete only
 after all 512 writes, the target case would post at about 1,510 cycles at
 880 and the 16-hypothesis job at about 4,160. It would still meet the
-target, with 840 cycles to spare in the 16-hypothesis job instead of 1,220. The combiner is not on the path
-otherwise, and the mask generator runs at acceptance, before the burst.
+target, with 840 cycles to spare in the 16-hypothesis job instead of 1,220.
+The mask generator runs at the job's start, before the burst ends, and is
+not on the path.
 
 Decisions
 ~~~~~~~~~
@@ -809,8 +816,8 @@ Where the plan was silent or wrong we decided as follows.
   the information positions and interleavers, because the generator then
   needs only XORs per word and keeps no basis memory that would need
   protection.
-- The valid bit of NEW_SLOT clears at acceptance rather than at the first
-  store write, so that a clear valid bit and NEW_STORED of 0 always go
+- The valid bit of NEW_SLOT clears as the job starts, right after its
+  acceptance, rather than at the first store write, so that a clear valid bit and NEW_STORED of 0 always go
   together, whatever the stream timing.
 - A burst whose clean end meets an abort stays stored, because its outcome
   follows its last write and nothing is torn.
@@ -845,8 +852,8 @@ Where the plan was silent or wrong we decided as follows.
   sees it as a byte and it leaves room for more kinds.
 - fth_crc keeps its ports, because a masked check against one all-zero RNTI
   is a plain parity check.
-- A descriptor whose read failed is never held or treated as PBCH, because
-  its kind cannot be trusted and it touches nothing in the store.
+- A descriptor whose read failed never waits for an active PBCH job,
+  because its kind cannot be trusted and it touches nothing in the store.
 - The status carries SLOT_VALID and the register map PBCH_STATE, because
   software must see slots that a store error cleared.
 - VERSION moves to minor 1, so software can tell a build with PBCH jobs.
