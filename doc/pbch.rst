@@ -8,7 +8,7 @@ copies of one codeword. The code is linear, though, and two bursts of one MIB
 differ by the codeword of a payload difference that depends only on their
 positions in the TTI, the cell ID and L_max. We keep recent bursts in a
 burst store of four slots, and for each timing hypothesis we flip the signs
-of every older burst where that difference codeword has a one, add the
+of each older burst where that difference codeword has a one, add the
 bursts and decode the sum as one candidate of the existing decoder.
 
 A timing hypothesis ``p`` (0 to 15) is the position of the reference burst
@@ -41,7 +41,7 @@ demodulator sends the new burst, if the job has one, as candidate 0 of the
 job's sequence number. The block validates the descriptor against the store,
 accepts the job into a batch slot and clears the valid bit of the slot that
 the new burst will overwrite. The burst is rate recovered as an AL 8
-candidate and lands in its store slot, never in the bank. Once it has landed,
+candidate and lands in its store slot, not in the bank. Once it has landed,
 the combiner writes the combined candidate of each selected hypothesis into
 the job's bank, one hypothesis after another in ascending ``p``. Each
 hypothesis is dispatched as soon as its candidate is complete and its
@@ -119,7 +119,7 @@ it. Acceptance stays in ring order, so every descriptor behind a waiting
 PBCH job waits too, and LLR beats of the waiting job and of later batches are
 held with TREADY low under the ingest rules. The deadline of a waiting job
 runs only from its acceptance. A descriptor whose read failed is not treated
-as a PBCH job, so it never waits for an active one.
+as a PBCH job and does not wait for an active one.
 
 While a PBCH job is active, PDCCH batches have one batch slot, so the next
 PDCCH batch lands only once the one beside the PBCH job has ended. Software
@@ -151,7 +151,7 @@ recovered as an AL 8 candidate into 512 stored LLRs and written to NEW_SLOT.
   and counted in the same way.
 
 Each store slot has a valid bit. Combining reads only valid slots, so a torn
-or corrupt burst is never used.
+or corrupt burst is not used.
 
 ==============================================  ==========================
 event                                           valid bit
@@ -201,7 +201,7 @@ For a PBCH frame the CRC syndrome starts at zero instead of the program
 header's value, because TS 38.212 (NR; Multiplexing and channel coding)
 attaches the PBCH CRC24C in clause 7.1.3 without a ones prefix. Clauses
 cited without a document below are of TS 38.212. With one RNTI of value zero
-every masked check is a plain parity check, so all 24 CRC bits are checked
+each masked check is a plain parity check, so all 24 CRC bits are checked
 against the syndrome and the winner's RNTI index is 0. The decoder then
 gives HYP_DETECTED or HYP_THRESHOLD against THR_PBCH, HYP_CRC_FAIL or
 HYP_EARLY_STOP as for PDCCH.
@@ -316,7 +316,7 @@ false-alarm study on the model sets its shipped value.
 Error log entry
 ~~~~~~~~~~~~~~~
 
-A new kind, 6 (LOG_STORE), is made for every store slot in which a combiner
+A new kind, 6 (LOG_STORE), is made for each store slot in which a combiner
 read finds an uncorrectable error. In ERRLOG_DATA0 its bits 5:4 give the
 store slot (in the engine field), bits 11:6 the hypothesis whose candidate
 was being formed, bit 12 the batch slot and bits 31:16 the batch sequence
@@ -333,7 +333,7 @@ in its bank. Hypotheses not yet dispatched resolve as HYP_ABORTED, whether or
 not their candidate was complete.
 
 An uncorrectable error in a store read stops the combiner in the same way.
-The hypothesis whose candidate was being formed and every later one resolve
+The hypothesis whose candidate was being formed and all later ones resolve
 as HYP_LLR_ERROR. Hypotheses whose candidates were complete before the error
 are decoded normally, because their words passed the check. The valid bit of
 each slot with the error is cleared, each slot read with the error counts
@@ -345,8 +345,8 @@ cleared slot as an older burst is illegal until a burst has been stored
 there again. The failed records and the LOG_STORE entries fall under the
 recovery bound of the search path.
 
-A reset ends every job with no status, as on the search path. It clears
-every valid bit and PBCH_ACTIVE, and the store scrubs itself with the other
+A reset ends all jobs with no status, as on the search path. It clears
+all valid bits and PBCH_ACTIVE, and the store scrubs itself with the other
 memories within the 2,048 cycles of STATUS.SCRUB_BUSY. After a reset every
 job that names an older slot is illegal until bursts have been stored again.
 
@@ -361,10 +361,10 @@ Requests that meet
 - A hypothesis whose candidate is completed in the cycle of a stop resolves
   as HYP_ABORTED.
 - A detection under CAND_ET does not stop the combiner. The skipped
-  hypotheses' candidates are written but never loaded.
+  hypotheses' candidates are written but not loaded.
 - Two slots with an uncorrectable error in one read are both cleared and
   counted, and their entries enter the log in slot order.
-- A PBCH job and a PDCCH batch never share the store or the combiner. Their
+- A PBCH job and a PDCCH batch do not share the store or the combiner. Their
   hypotheses, records and statuses interleave as for two batches.
 
 Register header
@@ -452,17 +452,17 @@ scrambling masks of their offsets. ``F`` is zero when ``D`` is 0.
 
 where ``L_b[k]`` is the stored value, the sum is exact (10 bits hold four
 terms), and ``sat`` limits once to [-127, 127]. The order of the bursts
-therefore never matters. A value of -127 negates to 127, so no negation
+therefore does not matter. A value of -127 negates to 127, so no negation
 overflows.
 
 **Order and layout.** The combiner forms hypotheses in index order. For
-hypothesis ``h`` it reads word ``w`` of every combined slot in one cycle, for
+hypothesis ``h`` it reads word ``w`` of each combined slot in one cycle, for
 ``w`` from 0 to 31, and writes combined word ``w`` to bank word
 ``32 h + w``. Every word of the candidate is written once, and no other word
 of the bank is written. The candidate then has the layout of a stored AL 8
 candidate, so an engine load of N = 512, E = 864 and RM_REPEAT reads it,
 applies no puncturing or shortening and sub-block deinterleaves it into
-natural order exactly as for a PDCCH candidate.
+natural order as for a PDCCH candidate.
 
 Scrambling masks
 ~~~~~~~~~~~~~~~~
@@ -530,7 +530,7 @@ fth_pbch_combine    basis words, flips, sums and bank writes
 SECDED (137 bits), on three fakeregfile_32x46 macros like the staging
 accumulator, twelve macros in all. The write port takes the staging writes
 of a new burst and the read port serves the combiner, and a slot of its own
-for each burst lets the combiner read word ``w`` of every burst in one
+for each burst lets the combiner read word ``w`` of all bursts in one
 cycle. The wrappers scrub themselves in 32 cycles after reset. The store
 does not rely on the scrub, because a slot is read only while valid and is
 valid only after all 32 of its words have been written.
@@ -619,7 +619,7 @@ BURST_STORED sets the valid bit and starts combining. Any other code ends the
 job, and fth_srch fails or has aborted its hypotheses. Combining runs to the
 last hypothesis unless a stop or a store error ends it. ``o_done_valid``
 comes when no bank or store write of the job is left, the burst outcome (if
-owed) has arrived and every LOG_STORE entry has been taken, and ``o_idle``
+owed) has arrived and all LOG_STORE entries have been taken, and ``o_idle``
 rises in the next cycle.
 
 **Stop.** From the cycle after ``i_stop_valid`` no store read starts and no
@@ -638,12 +638,11 @@ written stay in the bank, where nothing loads them.
 
 What can meet in the unit:
 
-- A store slot's write and read never meet, because combining starts after
+- A store slot's write and read cannot meet, because combining starts after
   the burst outcome, which follows the last store write, and a job reads
   NEW_SLOT only then. The scrub ends before any job can start.
-- The three changes of a valid bit come in job order and never in one
-  cycle.
-- A combiner bank write and a staging write never meet in one bank, because
+- The three changes of a valid bit come in job order, one at a time.
+- A combiner bank write and a staging write cannot meet in one bank, because
   a PBCH batch's staging writes go to the store and no other batch is bound
   to the job's bank. fth_llr asserts this.
 - A combiner bank write and engine loads of the same bank meet on a
@@ -656,7 +655,7 @@ What can meet in the unit:
 Assertions: ``i_job_valid`` only while idle and not scrubbing, no store write
 to a slot being read, at most one store write and one bank write a cycle, a
 bank word inside candidates 0 to ``H - 1`` of the job's bank, hypothesis
-events in index order and never after a stop or a failure, one burst outcome
+events in index order and none after a stop or a failure, one burst outcome
 per job with a new burst, exactly one ``o_done_valid`` per job, and no bank
 write after it.
 
@@ -673,12 +672,12 @@ Changes to other units
   expansion, the program table and dispatch are unchanged. The slot keeps
   ``p`` for each hypothesis and the kind, and the dispatch carries
   ``pbch`` and THR_PBCH.
-- The LLRs-ready bits of a PBCH slot are set by ``o_hyp_valid`` and never by
-  candidate events. BURST_LLR_ERROR drops every hypothesis as
+- The LLRs-ready bits of a PBCH slot are set by ``o_hyp_valid`` and not by
+  candidate events. BURST_LLR_ERROR drops all hypotheses as
   HYP_LLR_ERROR, BURST_MEM_ERROR as HYP_MEM_ERROR with LOG_ECC entries of
   engine 0, and ``o_fail_valid`` drops the hypotheses from ``o_fail_index``
   on as HYP_LLR_ERROR. Drops meet aborts as they do today.
-- The skip of a detection under CAND_ET covers every hypothesis of a PBCH
+- The skip of a detection under CAND_ET covers all hypotheses of a PBCH
   slot, although each has a candidate of its own.
 - A requeued PBCH hypothesis loads its candidate again, which stays in the
   bank until the job ends.
@@ -699,8 +698,8 @@ Changes to other units
 ``i_init_syndrome`` of fth_crc with zero for a PBCH frame instead of the
 program header. fth_crc has no new port. Its PBCH mode is the start of a
 frame with a zero syndrome, RNTI enables 0x01 and RNTI 0 of value 0, and the
-rules of fth_crc then check every CRC bit as a parity bit. The engine returns
-HYP_DETECTED or HYP_THRESHOLD, never HYP_TIMING, so the good-result streak of
+rules of fth_crc then check each CRC bit as a parity bit. The engine returns
+HYP_DETECTED or HYP_THRESHOLD and not HYP_TIMING, so the good-result streak of
 fth_ras is unchanged.
 
 **fth_llr.**
@@ -709,9 +708,9 @@ fth_ras is unchanged.
   one candidate at AL 8.
 - The staging writes of a PBCH batch go to the store port instead of the
   bank, in the same order and cycles. Its candidate event goes to fth_pbch
-  as the burst outcome instead of to fth_srch, and a close before the burst
-  ends gives BURST_CLOSED once the staging pipeline holds nothing of the
-  burst.
+  as the burst outcome instead of to fth_srch. A close before the burst
+  ends gives BURST_CLOSED, at once for a batch whose ingest has not begun
+  and otherwise once the staging pipeline holds nothing of the burst.
 - Ingest of a PBCH batch ends at its burst outcome. The end event follows
   and the ingest pointer moves on, so the next batch's beats need not wait
   for a close.
@@ -784,7 +783,7 @@ change for it. Two cases are slower:
 
 - If the descriptor is accepted just before the burst, the compile of the
   N = 512 program (up to about 345 cycles) ends about 290 cycles after the
-  last LLR, and every dispatch waits for it. The status then comes at about
+  last LLR, and all dispatches wait for it. The status then comes at about
   935 or 1,275 cycles.
 - The largest job has 16 hypotheses, for example one new burst with every
   ``p`` selected. Hypothesis ``h`` is ready at ``42 + 32 h``, the last at
@@ -794,7 +793,7 @@ change for it. Two cases are slower:
   The status follows at about 2,420 (3,780), or about 2,570 (3,930) with the
   late compile. The second frames only shorten this.
 
-With the plan's word-major order, where every candidate is complete only
+With the plan's word-major order, where each candidate is complete only
 after all 512 writes, the target case would post at about 1,510 cycles at
 880 and the 16-hypothesis job at about 4,160. It would still meet the
 target, with 840 cycles to spare in the 16-hypothesis job instead of 1,220.
@@ -810,7 +809,7 @@ Where the plan was silent or wrong we decided as follows.
   names the record and the bank candidate, because records, counts and the
   summary then stay dense as for PDCCH.
 - The combiner writes hypothesis by hypothesis instead of reading each word
-  index once for every hypothesis, because the first hypothesis is then
+  index once for all hypotheses, because the first hypothesis is then
   ready after 32 writes instead of 512.
 - The constant table holds the 32 unit codewords in stored order instead of
   the information positions and interleavers, because the generator then
@@ -837,7 +836,7 @@ Where the plan was silent or wrong we decided as follows.
   bursts combine without flips and need no rule of their own.
 - A CRC pass with the wrong timing gets its own outcome, HYP_TIMING, with
   its payload and metric, and the timing compare comes before the
-  threshold, because a wrong timing is never a detection and its payload
+  threshold, because a wrong timing is not a detection and its payload
   shows software the timing that was found.
 - The duplicate bit is always 0 for PBCH, because detections of one job
   differ in ``p``.
@@ -852,12 +851,12 @@ Where the plan was silent or wrong we decided as follows.
   sees it as a byte and it leaves room for more kinds.
 - fth_crc keeps its ports, because a masked check against one all-zero RNTI
   is a plain parity check.
-- A descriptor whose read failed never waits for an active PBCH job,
+- A descriptor whose read failed does not wait for an active PBCH job,
   because its kind cannot be trusted and it touches nothing in the store.
 - The status carries SLOT_VALID and the register map PBCH_STATE, because
   software must see slots that a store error cleared.
 - VERSION moves to minor 1, so software can tell a build with PBCH jobs.
-- The status waits for the LOG_STORE entries, so it never posts ahead of the
+- The status waits for the LOG_STORE entries, so it does not post ahead of the
   log entry of the error that it reports.
 - The store is four 1R1W slots, because the combiner reads a word of every
   burst in each cycle while a new burst can be written into its own slot.
