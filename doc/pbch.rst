@@ -551,62 +551,62 @@ starts.
 **Ports to fth_srch.** Every event is a one-cycle pulse without
 backpressure.
 
-=================================  ====  =========================================
-port                               dir   meaning
-=================================  ====  =========================================
-i_job_valid                        in    an accepted PBCH job starts, only while
-                                         ``o_idle`` is high
-i_job                              in    ``fth_pbch_job_t``: batch slot, bank,
-                                         sequence number, CELL_ID, LMAX,
-                                         NEW_BURST, NEW_SLOT, OLD_MASK, DIST,
-                                         HYP_MASK
-o_idle                             out   no job in the unit
-o_slot_valid[4]                    out   valid bits of the store slots
-o_scramble_valid, o_scramble[4]    out   masks ``m[0]`` to ``m[3]`` of the job,
-                                         32 bits each, ``m[0]`` in the low bits
-o_burst_valid, o_burst_code        out   outcome of the new burst,
-                                         ``fth_burst_code_e``
-o_hyp_valid, o_hyp_index,          out   candidate of hypothesis ``h`` written,
-o_hyp_corr                               and whether a corrected store read
-                                         went into it
-o_fail_valid, o_fail_index         out   uncorrectable store error while
-                                         forming hypothesis ``h``, which and
-                                         every later hypothesis fail
-i_stop_valid                       in    the job's slot has stopped (host abort,
-                                         deadline, failed write)
-o_done_valid                       out   the job has ended in the unit
-=================================  ====  =========================================
+===============================  ====  =========================================
+port                             dir   meaning
+===============================  ====  =========================================
+i_job_valid                      in    an accepted PBCH job starts, only while
+                                       ``o_idle`` is high
+i_job                            in    ``fth_pbch_job_t``: batch slot, bank,
+                                       sequence number, CELL_ID, LMAX,
+                                       NEW_BURST, NEW_SLOT, OLD_MASK, DIST,
+                                       HYP_MASK
+o_idle                           out   no job in the unit
+o_slot_valid[4]                  out   valid bits of the store slots
+o_scramble_valid, o_scramble[4]  out   masks ``m[0]`` to ``m[3]`` of the job,
+                                       32 bits each, ``m[0]`` in the low bits
+o_burst_valid, o_burst_code      out   outcome of the new burst,
+                                       ``fth_burst_code_e``
+o_hyp_valid, o_hyp_index,        out   candidate of hypothesis ``h`` written,
+o_hyp_corr                             and whether a corrected store read
+                                       went into it
+o_fail_valid, o_fail_index       out   uncorrectable store error while
+                                       forming hypothesis ``h``, which and
+                                       every later hypothesis fail
+i_stop_valid                     in    the job's slot has stopped (host abort,
+                                       deadline, failed write)
+o_done_valid                     out   the job has ended in the unit
+===============================  ====  =========================================
 
 **Ports to fth_llr.** Neither direction has backpressure.
 
-=================================  ====  =========================================
-port                               dir   meaning
-=================================  ====  =========================================
-i_store_wr_valid, i_store_wr       in    ``fth_store_wr_t``: slot, word and 16
-                                         stored LLRs of a new burst, at most one
-                                         a cycle
-i_burst_valid, i_burst_code        in    outcome of the new burst, after its
-                                         last store write
-o_bank_wr_valid, o_bank_wr         out   ``fth_bank_wr_t``: bank, bank word
-                                         ``32 h + w`` and 16 combined LLRs,
-                                         written in the next cycle
-=================================  ====  =========================================
+===============================  ====  =========================================
+port                             dir   meaning
+===============================  ====  =========================================
+i_store_wr_valid, i_store_wr     in    ``fth_store_wr_t``: slot, word and 16
+                                       stored LLRs of a new burst, at most one
+                                       a cycle
+i_burst_valid, i_burst_code      in    outcome of the new burst, after its
+                                       last store write
+o_bank_wr_valid, o_bank_wr       out   ``fth_bank_wr_t``: bank, bank word
+                                       ``32 h + w`` and 16 combined LLRs,
+                                       written in the next cycle
+===============================  ====  =========================================
 
 **Ports to fth_csr, fth_top_cnt and fth_ras.**
 
-=================================  ====  =========================================
-port                               dir   meaning
-=================================  ====  =========================================
-o_ecc_corr_inc                     out   corrected store reads (0 to 4)
-o_ecc_uncorr_inc                   out   uncorrectable store reads (0 to 4),
-                                         for CNT_ECC_UNCORR and CNT_UNC_STORE
-o_log_valid, i_log_ready,          both  one error port of fth_csr, LOG_STORE
-o_log_word                               entries
-o_slot_valid                       out   the port above, also read for
-                                         PBCH_STATE.SLOT_VALID
-i_scrub_busy                       in    STATUS.SCRUB_BUSY, checked by an
-                                         assertion only
-=================================  ====  =========================================
+===============================  ====  =========================================
+port                             dir   meaning
+===============================  ====  =========================================
+o_ecc_corr_inc                   out   corrected store reads (0 to 4)
+o_ecc_uncorr_inc                 out   uncorrectable store reads (0 to 4),
+                                       for CNT_ECC_UNCORR and CNT_UNC_STORE
+o_log_valid, i_log_ready,        both  one error port of fth_csr, LOG_STORE
+o_log_word                             entries
+o_slot_valid                     out   the port above, also read for
+                                       PBCH_STATE.SLOT_VALID
+i_scrub_busy                     in    STATUS.SCRUB_BUSY, checked by an
+                                       assertion only
+===============================  ====  =========================================
 
 ``fth_burst_code_e`` is BURST_STORED (0), BURST_LLR_ERROR (1),
 BURST_MEM_ERROR (2) or BURST_CLOSED (3, the batch was closed before the
@@ -725,9 +725,9 @@ their sizes.
 
 **fth_csr.** The unit gains THR_PBCH (an ``o_threshold`` of six entries),
 PBCH_STATE, CNT_UNC_STORE (``fth_cnt_e`` grows to five bits and 17
-counters), VERSION minor 1 and the log kind LOG_STORE. fth_top gives fth_pbch a log port of its
-own (``LOG_PORTS`` of 4). The largest CNT_ECC_UNCORR increment grows by 4
-and still fits ``CNT_INC_W``.
+counters), VERSION minor 1 and the log kind LOG_STORE. fth_top gives
+fth_pbch a log port of its own (``LOG_PORTS`` of 4). The largest
+CNT_ECC_UNCORR increment grows by 4 and still fits ``CNT_INC_W``.
 
 **fth_ras.** No change. The store wrappers scrub themselves in 32 cycles,
 well inside ``SCRUB_CYCLES``, and their ECC events go to fth_top_cnt like
@@ -816,8 +816,8 @@ Where the plan was silent or wrong we decided as follows.
   needs only XORs per word and keeps no basis memory that would need
   protection.
 - The valid bit of NEW_SLOT clears as the job starts, right after its
-  acceptance, rather than at the first store write, so that a clear valid bit and NEW_STORED of 0 always go
-  together, whatever the stream timing.
+  acceptance, rather than at the first store write, so that a clear valid
+  bit and NEW_STORED of 0 always go together, whatever the stream timing.
 - A burst whose clean end meets an abort stays stored, because its outcome
   follows its last write and nothing is torn.
 - Ingest of a PBCH job ends at its burst outcome, because ingest of a batch
