@@ -638,9 +638,9 @@ written stay in the bank, where nothing loads them.
 
 What can meet in the unit:
 
-- A store slot's write and read cannot meet, because combining starts after
-  the burst outcome, which follows the last store write, and a job reads
-  NEW_SLOT only then. The scrub ends before any job can start.
+- A store slot's write and read cannot meet. Only the active job's burst
+  is written, and combining starts after its outcome, which follows its
+  last store write. The scrub ends before any job can start.
 - The three changes of a valid bit come in job order, one at a time.
 - A combiner bank write and a staging write cannot meet in one bank, because
   a PBCH batch's staging writes go to the store and no other batch is bound
