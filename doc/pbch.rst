@@ -1,6 +1,9 @@
 PBCH combining
 ==============
 
+This specification of PBCH jobs comes ahead of their RTL. Release 1.0 does
+not build them, so software must not write KIND 1 to it.
+
 A PBCH job decodes the MIB of one SSB index from up to four received bursts
 of one 80 ms TTI. The payload of each burst carries its own SFN bits and
 half-frame bit, and its scrambling depends on the SFN, so the bursts are not
@@ -300,7 +303,7 @@ Registers
 =======  ===============  ====  ==========  =================================
 offset   name             type  reset       fields
 =======  ===============  ====  ==========  =================================
-0x004    VERSION          RO    0x00010001  minor 1, PBCH jobs
+0x004    VERSION          RO    0x00010100  minor 0x0100, PBCH jobs
 0x0D4    THR_PBCH         RW    0xFFF       11:0 false-alarm threshold of
                                             PBCH hypotheses
 0x160    PBCH_STATE       RO    0           3:0 SLOT_VALID, 4 PBCH_ACTIVE
@@ -725,7 +728,7 @@ their sizes.
 
 **fth_csr.** The unit gains THR_PBCH (an ``o_threshold`` of six entries),
 PBCH_STATE, CNT_UNC_STORE (``fth_cnt_e`` grows to five bits and 17
-counters), VERSION minor 1 and the log kind LOG_STORE. fth_top gives
+counters), VERSION minor 0x0100 and the log kind LOG_STORE. fth_top gives
 fth_pbch a log port of its own (``LOG_PORTS`` of 4). The largest
 CNT_ECC_UNCORR increment grows by 4 and still fits ``CNT_INC_W``.
 
@@ -855,7 +858,7 @@ Where the plan was silent or wrong we decided as follows.
   because its kind cannot be trusted and it touches nothing in the store.
 - The status carries SLOT_VALID and the register map PBCH_STATE, because
   software must see slots that a store error cleared.
-- VERSION moves to minor 1, so software can tell a build with PBCH jobs.
+- VERSION moves to minor 0x0100 (0x00010100), so software can tell a build with PBCH jobs.
 - The status waits for the LOG_STORE entries, so it does not post ahead of the
   log entry of the error that it reports.
 - The store is four 1R1W slots, because the combiner reads a word of every
