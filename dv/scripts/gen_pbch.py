@@ -62,9 +62,8 @@ def bits_of(value, count):
 # GOLD SEQUENCE
 
 
-def gold_sequence(c_init, length, start=0):
-    """c(start) to c(start + length - 1) with x1 and x2 run serially."""
-    total = GOLD_OFFSET + start + length + GOLD_LENGTH
+def gold_sequence(c_init, length):
+    total = GOLD_OFFSET + length + GOLD_LENGTH
     x1 = np.zeros(total, dtype=np.uint8)
     x2 = np.zeros(total, dtype=np.uint8)
     x1[0] = 1
@@ -72,8 +71,7 @@ def gold_sequence(c_init, length, start=0):
     for n in range(total - GOLD_LENGTH):
         x1[n + 31] = x1[n + 3] ^ x1[n]
         x2[n + 31] = x2[n + 3] ^ x2[n + 2] ^ x2[n + 1] ^ x2[n]
-    first = GOLD_OFFSET + start
-    return x1[first:first + length] ^ x2[first:first + length]
+    return x1[GOLD_OFFSET:GOLD_OFFSET + length] ^ x2[GOLD_OFFSET:GOLD_OFFSET + length]
 
 
 def step_matrix(taps):
@@ -181,11 +179,9 @@ _GOLD_CACHE = {}
 
 def payload_scrambling(cell_id, l_max, offset_index):
     """s_i for one scrambling offset v, zero at the bits that are not scrambled."""
-    step = scrambling_offset_step(l_max)
-    key = cell_id
-    if key not in _GOLD_CACHE:
-        _GOLD_CACHE[key] = gold_sequence(cell_id, 4 * PAYLOAD_BITS)
-    sequence = _GOLD_CACHE[key][offset_index * step:]
+    if cell_id not in _GOLD_CACHE:
+        _GOLD_CACHE[cell_id] = gold_sequence(cell_id, 4 * PAYLOAD_BITS)
+    sequence = _GOLD_CACHE[cell_id][offset_index * scrambling_offset_step(l_max):]
     skipped = unscrambled_positions(l_max)
     out = np.zeros(PAYLOAD_BITS, dtype=np.uint8)
     j = 0
@@ -339,6 +335,35 @@ def basis_selection(newest, older):
     return chosen
 
 
+def folded_basis(names, words):
+    """Five words: SFN LSB 1, the half-frame bit and one word per offset v of 1 to 3.
+
+    The 2nd and 3rd SFN LSBs set v, so their words always come with a change
+    of offset and fold into the offset words, taken relative to v = 0.
+    """
+    index = {name: i for i, name in enumerate(names)}
+    folded = {"sfn0": words[index["sfn0"]], "hrf": words[index["hrf"]]}
+    for offset_index in (1, 2, 3):
+        word = words[index[f"scr{offset_index}"]] ^ words[index["scr0"]]
+        for bit in (1, 2):
+            if (offset_index >> (bit - 1)) & 1:
+                word = word ^ words[index[f"sfn{bit}"]]
+        folded[f"off{offset_index}"] = word
+    return folded
+
+
+def folded_selection(newest, older):
+    new_sfn, new_half = timing_of(newest)
+    old_sfn, old_half = timing_of(older)
+    chosen = ["sfn0"] if (new_sfn ^ old_sfn) & 1 else []
+    if new_half != old_half:
+        chosen.append("hrf")
+    offsets = (offset_index_of(new_sfn), offset_index_of(old_sfn))
+    if offsets[0] != offsets[1]:
+        chosen += [f"off{v}" for v in offsets if v]
+    return chosen
+
+
 def gf2_rank(rows):
     matrix = np.array(rows, dtype=np.uint8) % 2
     rank = 0
@@ -417,8 +442,8 @@ def check_chain(rng, count, counts):
     scrambled_all = []
     matched_all = []
     for number in range(count):
-        # Half of the cases keep py3gpp's inputs, which has no k_SSB bit and no
-        # SSB index bits, so that nrBCH can encode them too.
+        # nrBCH leaves a-bar A'+5 to A'+7 at zero, so every other case keeps
+        # them at zero and is encoded by nrBCH as well.
         case = random_case(rng, py3gpp_inputs=number % 2 == 0)
         burst = encode_burst(case["mib"], case["cell_id"], case["l_max"], case["sfn"],
                              case["half_frame"], case["ssb_index"], case["kssb_msb"])
@@ -527,6 +552,7 @@ def check_flip_patterns(rng, count, counts):
         tti_start = 8 * int(rng.integers(0, 128))
         names, words = basis_words(case["cell_id"], case["l_max"])
         index = {name: i for i, name in enumerate(names)}
+        folded = folded_basis(names, words)
         bursts = [encode_burst(case["mib"], case["cell_id"], case["l_max"], tti_start + p // 2, p % 2,
                                case["ssb_index"], case["kssb_msb"]) for p in range(TTI_HALF_FRAMES)]
         differences = []
@@ -541,12 +567,18 @@ def check_flip_patterns(rng, count, counts):
                 for name in basis_selection(newest, newest - delta):
                     combined ^= words[index[name]]
                 expect(np.array_equal(combined, stored), f"basis XOR differs, p {newest} delta {delta}")
+                combined = np.zeros(N_SIZE, dtype=np.uint8)
+                for name in folded_selection(newest, newest - delta):
+                    combined ^= folded[name]
+                expect(np.array_equal(combined, stored),
+                       f"folded basis XOR differs, p {newest} delta {delta}")
                 differences.append(stored)
                 counts["flip patterns"] += 1
         basis_rank = gf2_rank(words)
+        folded_rank = gf2_rank(list(folded.values()))
         span_rank = gf2_rank(differences)
         expect(gf2_rank(np.vstack([words, differences])) == basis_rank, "difference outside the basis")
-        ranks.add((basis_rank, span_rank))
+        ranks.add((basis_rank, folded_rank, span_rank))
         counts["flip configurations"] += 1
     return ranks
 
@@ -568,8 +600,9 @@ def self_check(seed):
     for name, value in counts.items():
         print(f"gen_pbch: {name}: {value}")
     print(f"gen_pbch: DCI CRC XOR PBCH CRC at RNTI 0: {crc_offset}")
-    for basis_rank, span_rank in sorted(ranks):
-        print(f"gen_pbch: basis of 8 words has rank {basis_rank}, differences span rank {span_rank}")
+    for basis_rank, folded_rank, span_rank in sorted(ranks):
+        print(f"gen_pbch: ranks over GF(2): 8 basis words {basis_rank}, 5 folded words {folded_rank}, "
+              f"all differences {span_rank}")
     print(f"gen_pbch: check passed in {time.time() - start:.0f} s")
 
 
@@ -620,10 +653,13 @@ def main():
         names, words = basis_words(args.cell_id, args.l_max)
         for name, word in zip(names, words):
             print(f"basis {name} {bit_text(word)}")
+        for name, word in folded_basis(names, words).items():
+            print(f"folded {name} {bit_text(word)}")
         for delta in range(1, args.flip + 1):
             stored, _ = flip_pattern(args.cell_id, args.l_max, args.flip, delta)
-            print(f"flip {delta} {' '.join(basis_selection(args.flip, args.flip - delta))} "
-                  f"{bit_text(stored)}")
+            older = args.flip - delta
+            print(f"flip {delta} {bit_text(stored)} basis {'+'.join(basis_selection(args.flip, older))} "
+                  f"folded {'+'.join(folded_selection(args.flip, older)) or '-'}")
 
 
 if __name__ == "__main__":
