@@ -144,6 +144,7 @@ vectors:
 	$(BUILD)/venv/bin/pip install -q -r dv/scripts/requirements.txt
 	$(BUILD)/venv/bin/python dv/scripts/gen_tables.py
 	$(BUILD)/venv/bin/python dv/scripts/gen_vectors.py
+	$(BUILD)/venv/bin/python dv/scripts/gen_pbch.py --check
 
 cycles:
 	$(PYTHON) dv/scripts/cycle_model.py

@@ -101,7 +101,8 @@ continuous integration (`.ci/run`). Single parts:
   setup and hold at both corners by `syn/check_layout.py`. DESIGN may name
   several runs in turn.
 - `make vectors` (outside CI): regenerates the constant tables and the vector
-  files in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0.
+  files in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0,
+  then checks the PBCH generator against both packages (about a minute).
 - `make accuracy PYTHON=build/venv/bin/python` (outside CI, after
   `make vectors`): the block error rate, false-alarm and metric studies on
   the decoder model on two processes, 108 minutes on a shared machine.
