@@ -183,10 +183,177 @@ means bit 0. The noisy copies send y = 1 − 2b plus Gaussian noise of variance
 1/(2 Es/N0) at Es/N0 = 2 dB, and quantize llr = round(8y) clipped to
 [−32, 31].
 
+PBCH
+----
+
+The PBCH bursts for the combining work come from our own NumPy generator,
+``dv/scripts/gen_pbch.py``. It builds one burst from the cell ID, L_max (4, 8
+or 64), the 24 MIB bits (a-bar 0 to 23 of TS 38.212 clause 7.1.1, taken as
+given, so their SFN field need not match the SFN), the SFN, the half-frame bit and the SSB index. It produces every stage
+of TS 38.212 (NR; Multiplexing and channel coding) clause 7.1:
+
+- the 32-bit payload a-bar, interleaved to a and scrambled to a',
+- the 56 bits after CRC attachment,
+- the 512-bit mother code word in natural order and in circular-buffer order,
+- the 864 rate-matched bits,
+- optionally, 6-bit LLRs of BPSK over AWGN with the quantization of the DCI
+  vectors, at a given Es/N0 and NumPy seed.
+
+The bits stop at the output of clause 7.1.5. The second scrambling and the
+QPSK mapping of TS 38.211 (NR; Physical channels and modulation) clause 7.3.3
+are not applied. The PBCH code is fixed (K = 56, N = 512, E = 864, repetition),
+so the circular-buffer order is also the order of the first 512 rate-matched
+bits, and bit k of the 864 is bit k mod 512 of the circular buffer.
+
+PBCH rule sources
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Clause
+     - Source
+     - Cross-check in ``gen_pbch.py --check``
+   * - MIB SFN field (a-bar 1 to 6), the four SFN LSBs and the half-frame bit
+       (a-bar 24 to 28), and their interleaver slots
+     - TS 38.212 7.1.1
+     - py3gpp ``nrBCH``
+     - whole burst against ``nrBCH``
+   * - Payload interleaver pattern G(j)
+     - TS 38.212 7.1.1, Table 7.1.1-1
+     - clause table, the same as the one inside ``nrBCH``
+     - whole burst against ``nrBCH``
+   * - a-bar 29 to 31: the MSB of k_SSB and two reserved bits at L_max 4 and
+       8, the 6th, 5th and 4th bits of the SSB index at L_max 64, in slots
+       j = 11 to 13
+     - TS 38.212 7.1.1
+     - clause text
+     - none (``nrBCH`` sets these bits to zero)
+   * - First scrambling: offset v = 2 × (3rd SFN LSB) + (2nd SFN LSB), step
+       M = A − 3 at L_max 4 and 8 or A − 6 at L_max 64, no scrambling of the
+       half-frame bit, the 2nd and 3rd SFN LSBs and (L_max 64) the SSB index
+       bits
+     - TS 38.212 7.1.2
+     - py3gpp ``nrBCH``
+     - whole burst against ``nrBCH``
+   * - Pseudo-random sequence, c_init = cell ID
+     - TS 38.211 5.2.1
+     - py3gpp ``nrPRBS`` and ``nrPBCHPRBS``
+     - sionna ``generate_prng_seq``, and a jump by matrix powers to 1,600 + vM
+   * - CRC24C with a zero start, no ones prefix and no RNTI mask
+     - TS 38.212 7.1.3
+     - py3gpp ``nrCRCEncode``
+     - sionna ``CRCEncoder``
+   * - Polar code: n_max = 9, input interleaver, no parity-check bits
+     - TS 38.212 7.1.4
+     - py3gpp ``nrPolarEncode`` as ``nrBCH`` calls it
+     - sionna ``Polar5GEncoder``, and the DCI code of A = 32 at AL 8
+   * - Rate matching: sub-block interleaver, repetition to E = 864, no
+       coded-bit interleaver
+     - TS 38.212 7.1.5
+     - py3gpp ``nrRateMatchPolar``
+     - sionna ``Polar5GEncoder`` (first 576 bits)
+
+py3gpp 0.6.0 covers the timing bits completely. ``nrBCH`` takes the six SFN
+MSBs from the MIB and the four SFN LSBs and the half-frame bit from its
+arguments, and it applies all four scrambling offsets v = 0 to 3 with the M
+of L_max 4, 8 and 64. It does not use its ``idxoffset`` argument, so a-bar 29
+to 31 are always zero there, and it has no rules for other L_max values.
+``nrBCHDecode`` descrambles as if L_max were 8. sionna
+has no PBCH functions, and its downlink polar encoder stops at E = 576. That
+code has the same N, information set and interleavers as the PBCH code, so it
+is compared with the first 576 bits of each burst.
+
+The generator computes every step itself and compares it with the packages.
+The last check made these comparisons, all equal:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Comparison
+     - Count
+   * - Gold sequence (3,456 bits) against py3gpp and sionna
+     - 20 cells
+   * - Gold jump against the serial sequence
+     - 240
+   * - CRC, polar code and rate matching, each against py3gpp
+     - 300 bursts
+   * - Whole burst against ``nrBCH``
+     - 216 bursts
+   * - Bursts with a-bar 29 to 31 not all zero (clause text alone before the CRC)
+     - 84 bursts
+   * - First 576 bits against sionna
+     - 300 bursts
+   * - Flip patterns against the difference of two encoded bursts
+     - 7,200 in 60 configurations
+
+The payload bits a-bar 29 to 31 and their slots have no independent
+implementation. Since the bursts that we combine share their SSB index and
+k_SSB, these bits never appear in a flip pattern.
+
+The PBCH code and the DCI code
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DCI code of A = 32 at AL 8 is the PBCH code. The check takes the code
+of ``gen_vectors.py`` and the tables of ``rtl/pkg/fth_tables_pkg.sv`` and
+finds the same N = 512 with repetition and no pre-frozen positions, the same
+56 information positions, the same input interleaver for K = 56 and the same
+sub-block pattern. The DCI chain of ``gen_vectors.py`` fed with a PBCH c'
+returns the PBCH burst (50 payloads).
+
+The CRCs differ. The DCI parity is computed over 24 ones and the payload and
+then masked with the RNTI, while the PBCH parity is computed over the payload
+alone. For A = 32 the two parities at RNTI 0 differ by the constant word
+0x535DE9 (c_32 as the MSB), the parity of the ones prefix carried through 32 zero
+bits, for every payload.
+
+Flip patterns
+~~~~~~~~~~~~~
+
+A timing hypothesis p (0 to 15) places the newest burst at SFN mod 8 = p div
+2 with half-frame bit p mod 2, and an older burst Δ half frames back at
+p − Δ ≥ 0. Within one TTI the 4th SFN LSB and the MIB are fixed, so the two
+payloads differ only in the three lowest SFN bits, the half-frame bit and
+the scrambling offset. The CRC starts from zero, so every step from a' on is
+linear over GF(2), and the older burst's bits are the newest burst's bits
+XOR the code word of the payload difference. ``flip_pattern`` returns that
+word in circular-buffer order (512 bits) and in transmitted order (864
+bits).
+
+The difference words are XORs of basis words, each the code word of one
+payload change in circular-buffer order. Basis words depend on the cell ID
+and L_max only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Basis
+     - Words
+     - Words XORed per pattern
+   * - By payload change
+     - 8: SFN LSBs 1, 2 and 3, the half-frame bit, scrambling offsets 0 to 3
+     - up to 6
+   * - Folded
+     - 5: SFN LSB 1, the half-frame bit, and for v = 1 to 3 the word of
+       offset v XOR offset 0 XOR the SFN LSBs 2 and 3 that v sets
+     - up to 4
+
+The 2nd and 3rd SFN LSBs always change with the offset, which is why they
+fold into the offset words. Over GF(2) the eight words have rank 8, while the
+120 differences of one configuration span rank 5, so five words is the
+smallest basis. The check builds every pattern both ways and from the two
+encoded bursts, and finds them equal.
+
+``python dv/scripts/gen_pbch.py --flip P`` prints one burst, the basis words
+and the patterns of hypothesis P with the words that each one uses.
+
 Regenerating
 ------------
 
 ``make vectors`` runs ``gen_tables.py`` and ``gen_vectors.py`` in
 ``build/venv`` outside CI, and the outputs are committed with their
-generator. The tables script needs only py3gpp and Verible. The vector script
-stops with a message on any mismatch between its sources.
+generator. It then runs ``gen_pbch.py --check``, which takes about a minute
+and writes no file. The tables script needs only py3gpp and Verible. The
+vector and PBCH scripts stop with a message on any mismatch between their
+sources.
