@@ -255,15 +255,15 @@ PBCH rule sources
      - py3gpp ``nrRateMatchPolar``
      - sionna ``Polar5GEncoder`` (first 576 bits)
 
-py3gpp 0.6.0 covers the timing bits completely. ``nrBCH`` takes the six SFN
-MSBs from the MIB and the four SFN LSBs and the half-frame bit from its
-arguments, and it applies all four scrambling offsets v = 0 to 3 with the M
-of L_max 4, 8 and 64. It does not use its ``idxoffset`` argument, so a-bar 29
-to 31 are always zero there, and it has no rules for other L_max values.
-``nrBCHDecode`` descrambles as if L_max were 8. sionna
-has no PBCH functions, and its downlink polar encoder stops at E = 576. That
-code has the same N, information set and interleavers as the PBCH code, so it
-is compared with the first 576 bits of each burst.
+py3gpp 0.6.0 covers the SFN bits, the half-frame bit and the scrambling
+offsets completely. ``nrBCH`` takes the six SFN MSBs from the MIB and the four
+SFN LSBs and the half-frame bit from its arguments, and it applies all four
+scrambling offsets v = 0 to 3 with the M of L_max 4, 8 and 64. It does not use
+its ``idxoffset`` argument, so a-bar 29 to 31 are always zero there, and it
+has no rules for other L_max values. ``nrBCHDecode`` descrambles as if L_max
+were 8. sionna has no PBCH functions, and its downlink polar encoder stops at
+E = 576. That code has the same N, information set and interleavers as the
+PBCH code, so it is compared with the first 576 bits of each burst.
 
 The generator computes every step itself and compares it with the packages.
 The last check made these comparisons, all equal:
@@ -305,8 +305,8 @@ returns the PBCH burst (50 payloads).
 The CRCs differ. The DCI parity is computed over 24 ones and the payload and
 then masked with the RNTI, while the PBCH parity is computed over the payload
 alone. For A = 32 the two parities at RNTI 0 differ by the constant word
-0x535DE9 (c_32 as the MSB), the parity of the ones prefix carried through 32 zero
-bits, for every payload.
+0x535DE9 (c_32 as the MSB), for every payload. This is the parity of the ones
+prefix carried through 32 zero bits.
 
 Flip patterns
 ~~~~~~~~~~~~~
