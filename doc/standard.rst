@@ -285,6 +285,9 @@ The last check made these comparisons, all equal:
      - 84 bursts
    * - First 576 bits against sionna
      - 300 bursts
+   * - MIB, SFN LSBs and half-frame bit recovered by ``nrBCHDecode`` from a
+       noiseless burst (L_max 4 and 8)
+     - 20 bursts
    * - Flip patterns against the difference of two encoded bursts
      - 7,200 in 60 configurations
 

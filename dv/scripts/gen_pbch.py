@@ -471,6 +471,23 @@ def check_chain(rng, count, counts):
     check_sionna_chain(np.array(scrambled_all), np.array(matched_all), counts)
 
 
+def check_decode(rng, count, counts):
+    from py3gpp.nrBCHDecode import nrBCHDecode
+
+    # nrBCHDecode descrambles with the M of L_max 8, which L_max 4 shares.
+    for _ in range(count):
+        case = random_case(rng, l_max=int(rng.choice((4, 8))), py3gpp_inputs=True)
+        burst = encode_burst(case["mib"], case["cell_id"], case["l_max"], case["sfn"],
+                             case["half_frame"], case["ssb_index"])
+        llrs = 1.0 - 2.0 * burst["matched"]
+        _, crc_flag, mib, sfn_lsbs, half_frame, _ = nrBCHDecode(llrs, 8, case["l_max"], case["cell_id"])
+        expect(not np.any(crc_flag) and np.array_equal(mib, case["mib"])
+               and list(sfn_lsbs) == [(case["sfn"] >> bit) & 1 for bit in (3, 2, 1, 0)]
+               and half_frame == case["half_frame"],
+               f"py3gpp nrBCHDecode does not recover the burst, cell {case['cell_id']} SFN {case['sfn']}")
+        counts["py3gpp nrBCHDecode of a noiseless burst"] += 1
+
+
 def check_sionna_chain(scrambled, matched, counts):
     import torch
     from sionna.phy.fec.crc import CRCEncoder
@@ -588,11 +605,13 @@ def self_check(seed):
     counts = {name: 0 for name in (
         "Gold sequence", "Gold jump", "py3gpp CRC, polar code, rate matching", "py3gpp nrBCH burst",
         "bursts with k_SSB or SSB index bits (clause text)", "sionna code word, first 576 bits",
-        "DCI code tables", "DCI chain against PBCH chain", "flip patterns", "flip configurations")}
+        "py3gpp nrBCHDecode of a noiseless burst", "DCI code tables", "DCI chain against PBCH chain",
+        "flip patterns", "flip configurations")}
     start = time.time()
     try:
         check_gold(rng, counts)
         check_chain(rng, 300, counts)
+        check_decode(rng, 20, counts)
         crc_offset = check_dci_code(rng, counts)
         ranks = check_flip_patterns(rng, 60, counts)
     except CheckError as error:
