@@ -250,7 +250,8 @@ def encode_payload(scrambled):
     """Scrambled payload a' to the CRC-attached, coded, stored and rate-matched words."""
     c_vec = np.concatenate([scrambled, crc24c(scrambled)])
     d_vec = polar_encode(c_vec)
-    return {"crc": c_vec, "coded": d_vec, "stored": circular_buffer(d_vec), "matched": rate_match(d_vec)}
+    return {"crc": c_vec, "coded": d_vec, "stored": circular_buffer(d_vec),
+            "matched": rate_match(d_vec)}
 
 
 def encode_burst(mib, cell_id, l_max, sfn, half_frame, ssb_index, kssb_msb=0):
@@ -454,14 +455,16 @@ def check_chain(rng, count, counts):
         coded = nrPolarEncode(burst["crc"].astype(int), 0, nmax=N_LOG, iil=True).astype(np.uint8)
         expect(np.array_equal(coded, burst["coded"]), f"polar code differs from py3gpp, {tag}")
         matched = nrRateMatchPolar(burst["coded"].astype(int), K_BITS, E_BITS).astype(np.uint8)
-        expect(np.array_equal(matched, burst["matched"]), f"rate matching differs from py3gpp, {tag}")
+        expect(np.array_equal(matched, burst["matched"]),
+               f"rate matching differs from py3gpp, {tag}")
         counts["py3gpp CRC, polar code, rate matching"] += 1
 
         extra = burst["payload"][MIB_BITS + 5:]
         if not extra.any():
             whole = nrBCH(case["mib"].astype(int), case["sfn"], case["half_frame"], case["l_max"],
                           0, case["cell_id"]).astype(np.uint8)
-            expect(np.array_equal(whole, burst["matched"]), f"burst differs from py3gpp nrBCH, {tag}")
+            expect(np.array_equal(whole, burst["matched"]),
+                   f"burst differs from py3gpp nrBCH, {tag}")
             counts["py3gpp nrBCH burst"] += 1
         else:
             counts["bursts with k_SSB or SSB index bits (clause text)"] += 1
@@ -480,11 +483,12 @@ def check_decode(rng, count, counts):
         burst = encode_burst(case["mib"], case["cell_id"], case["l_max"], case["sfn"],
                              case["half_frame"], case["ssb_index"])
         llrs = 1.0 - 2.0 * burst["matched"]
-        _, crc_flag, mib, sfn_lsbs, half_frame, _ = nrBCHDecode(llrs, 8, case["l_max"], case["cell_id"])
+        decoded = nrBCHDecode(llrs, 8, case["l_max"], case["cell_id"])
+        _, crc_flag, mib, sfn_lsbs, half_frame, _ = decoded
         expect(not np.any(crc_flag) and np.array_equal(mib, case["mib"])
                and list(sfn_lsbs) == [(case["sfn"] >> bit) & 1 for bit in (3, 2, 1, 0)]
                and half_frame == case["half_frame"],
-               f"py3gpp nrBCHDecode does not recover the burst, cell {case['cell_id']} SFN {case['sfn']}")
+               f"nrBCHDecode does not recover the burst, cell {case['cell_id']} SFN {case['sfn']}")
         counts["py3gpp nrBCHDecode of a noiseless burst"] += 1
 
 
@@ -533,7 +537,8 @@ def check_dci_code(rng, counts):
 
     # The same rules applied to the constant tables of the RTL
     reliability = [q for q in read_table("REL_SEQ") if q < N_SIZE]
-    expect(sorted(reliability[-K_BITS:]) == INFO_SET.tolist(), "REL_SEQ gives another information set")
+    expect(sorted(reliability[-K_BITS:]) == INFO_SET.tolist(),
+           "REL_SEQ gives another information set")
     interleaver_max = read_table("DCI_ILV_MAX")
     shift = len(interleaver_max) - K_BITS
     expect([p - shift for p in interleaver_max if p >= shift] == INPUT_INTERLEAVER.tolist(),
@@ -553,11 +558,13 @@ def check_dci_code(rng, counts):
         dci_out, _ = gen_vectors.encode_chain(c_vec[INPUT_INTERLEAVER], code, e_bits, uplink=False)
         expect(np.array_equal(dci_out.astype(np.uint8), encode_payload(payload)["matched"]),
                "DCI chain and PBCH chain differ on the same payload")
-        difference = gen_vectors.dci_crc(payload.astype(int), rnti).astype(np.uint8) ^ crc24c(payload)
+        difference = gen_vectors.dci_crc(payload.astype(int), rnti).astype(np.uint8)
+        difference ^= crc24c(payload)
         difference[8:] ^= bits_of(rnti, 16)
         if constant is None:
             constant = difference
-        expect(np.array_equal(difference, constant), "DCI and PBCH CRCs differ by more than a constant")
+        expect(np.array_equal(difference, constant),
+               "DCI and PBCH CRCs differ by more than a constant")
         counts["DCI chain against PBCH chain"] += 1
     return "".join(str(b) for b in constant)
 
@@ -570,20 +577,23 @@ def check_flip_patterns(rng, count, counts):
         names, words = basis_words(case["cell_id"], case["l_max"])
         index = {name: i for i, name in enumerate(names)}
         folded = folded_basis(names, words)
-        bursts = [encode_burst(case["mib"], case["cell_id"], case["l_max"], tti_start + p // 2, p % 2,
-                               case["ssb_index"], case["kssb_msb"]) for p in range(TTI_HALF_FRAMES)]
+        bursts = [encode_burst(case["mib"], case["cell_id"], case["l_max"], tti_start + p // 2,
+                               p % 2, case["ssb_index"], case["kssb_msb"])
+                  for p in range(TTI_HALF_FRAMES)]
         differences = []
         for newest in range(TTI_HALF_FRAMES):
             for delta in range(1, newest + 1):
                 stored, matched = flip_pattern(case["cell_id"], case["l_max"], newest, delta)
                 brute = bursts[newest - delta]["matched"] ^ bursts[newest]["matched"]
-                expect(np.array_equal(matched, brute), f"flip pattern differs, p {newest} delta {delta}")
+                expect(np.array_equal(matched, brute),
+                       f"flip pattern differs, p {newest} delta {delta}")
                 expect(np.array_equal(np.resize(stored, E_BITS), matched),
                        "transmitted flip pattern is not the stored one repeated")
                 combined = np.zeros(N_SIZE, dtype=np.uint8)
                 for name in basis_selection(newest, newest - delta):
                     combined ^= words[index[name]]
-                expect(np.array_equal(combined, stored), f"basis XOR differs, p {newest} delta {delta}")
+                expect(np.array_equal(combined, stored),
+                       f"basis XOR differs, p {newest} delta {delta}")
                 combined = np.zeros(N_SIZE, dtype=np.uint8)
                 for name in folded_selection(newest, newest - delta):
                     combined ^= folded[name]
@@ -594,7 +604,8 @@ def check_flip_patterns(rng, count, counts):
         basis_rank = gf2_rank(words)
         folded_rank = gf2_rank(list(folded.values()))
         span_rank = gf2_rank(differences)
-        expect(gf2_rank(np.vstack([words, differences])) == basis_rank, "difference outside the basis")
+        expect(gf2_rank(np.vstack([words, differences])) == basis_rank,
+               "difference outside the basis")
         ranks.add((basis_rank, folded_rank, span_rank))
         counts["flip configurations"] += 1
     return ranks
@@ -603,10 +614,11 @@ def check_flip_patterns(rng, count, counts):
 def self_check(seed):
     rng = np.random.default_rng(seed)
     counts = {name: 0 for name in (
-        "Gold sequence", "Gold jump", "py3gpp CRC, polar code, rate matching", "py3gpp nrBCH burst",
-        "bursts with k_SSB or SSB index bits (clause text)", "sionna code word, first 576 bits",
-        "py3gpp nrBCHDecode of a noiseless burst", "DCI code tables", "DCI chain against PBCH chain",
-        "flip patterns", "flip configurations")}
+        "Gold sequence", "Gold jump", "py3gpp CRC, polar code, rate matching",
+        "py3gpp nrBCH burst", "bursts with k_SSB or SSB index bits (clause text)",
+        "sionna code word, first 576 bits", "py3gpp nrBCHDecode of a noiseless burst",
+        "DCI code tables", "DCI chain against PBCH chain", "flip patterns",
+        "flip configurations")}
     start = time.time()
     try:
         check_gold(rng, counts)
@@ -620,8 +632,8 @@ def self_check(seed):
         print(f"gen_pbch: {name}: {value}")
     print(f"gen_pbch: DCI CRC XOR PBCH CRC at RNTI 0: {crc_offset}")
     for basis_rank, folded_rank, span_rank in sorted(ranks):
-        print(f"gen_pbch: ranks over GF(2): 8 basis words {basis_rank}, 5 folded words {folded_rank}, "
-              f"all differences {span_rank}")
+        print(f"gen_pbch: ranks over GF(2): 8 basis words {basis_rank}, "
+              f"5 folded words {folded_rank}, all differences {span_rank}")
     print(f"gen_pbch: check passed in {time.time() - start:.0f} s")
 
 
@@ -644,7 +656,8 @@ def main():
     parser.add_argument("--ssb-index", type=int, default=0)
     parser.add_argument("--kssb-msb", type=int, choices=(0, 1), default=0)
     parser.add_argument("--es-n0-db", type=float, help="add LLRs at this Es/N0")
-    parser.add_argument("--flip", type=int, metavar="P", help="print the basis and flip patterns for p")
+    parser.add_argument("--flip", type=int, metavar="P",
+                        help="print the basis and the flip patterns of hypothesis P")
     args = parser.parse_args()
 
     if args.check:
@@ -654,10 +667,15 @@ def main():
     rng = np.random.default_rng(args.seed)
     if args.mib is None:
         mib = rng.integers(0, 2, MIB_BITS).astype(np.uint8)
-    else:
+    elif len(args.mib) == MIB_BITS and set(args.mib) <= {"0", "1"}:
         mib = np.array([int(c) for c in args.mib], dtype=np.uint8)
-    if not 0 <= args.ssb_index < args.l_max or not 0 <= args.sfn < 1024 or not 0 <= args.cell_id < 1008:
+    else:
+        sys.exit("gen_pbch: the MIB must be 24 characters 0 or 1")
+    if not (0 <= args.ssb_index < args.l_max and 0 <= args.sfn < 1024
+            and 0 <= args.cell_id < 1008):
         sys.exit("gen_pbch: SSB index, SFN or cell ID out of range")
+    if args.flip is not None and not 0 <= args.flip < TTI_HALF_FRAMES:
+        sys.exit("gen_pbch: the hypothesis must be 0 to 15")
     try:
         burst = encode_burst(mib, args.cell_id, args.l_max, args.sfn, args.half_frame,
                              args.ssb_index, args.kssb_msb)
@@ -677,8 +695,9 @@ def main():
         for delta in range(1, args.flip + 1):
             stored, _ = flip_pattern(args.cell_id, args.l_max, args.flip, delta)
             older = args.flip - delta
-            print(f"flip {delta} {bit_text(stored)} basis {'+'.join(basis_selection(args.flip, older))} "
-                  f"folded {'+'.join(folded_selection(args.flip, older)) or '-'}")
+            plain = "+".join(basis_selection(args.flip, older))
+            folded = "+".join(folded_selection(args.flip, older))
+            print(f"flip {delta} {bit_text(stored)} basis {plain} folded {folded}")
 
 
 if __name__ == "__main__":
