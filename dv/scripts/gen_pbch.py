@@ -6,7 +6,7 @@ import sys
 import time
 
 import numpy as np
-from py3gpp.helper import frozen_pos_table, polar_precode_interleave
+from py3gpp.helper import frozen_pos_table, generate_5g_ranking, polar_precode_interleave
 from py3gpp.nrRateMatchPolar import subblock_interleaving
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -437,7 +437,7 @@ def check_chain(rng, count, counts):
            "payload interleaver pattern is not a permutation")
     expect(sorted(PAYLOAD_POSITION.tolist()) == list(range(PAYLOAD_BITS)),
            "payload bits do not fill the interleaver")
-    _, info = gen_vectors.generate_5g_ranking(K_BITS, N_SIZE)
+    _, info = generate_5g_ranking(K_BITS, N_SIZE)
     expect(np.array_equal(INFO_SET, info), "information set differs from py3gpp")
 
     scrambled_all = []
