@@ -68,7 +68,7 @@ sources and the review findings are the other documents of `doc/`.
 | `make netlist-rtl` | no | both gate-level benches on the one-engine RTL in Verilator |
 | `make test-powerup` | no | `net_smoke` and `al_levels` for power-up seeds 1 to 8 with the stimulus fixed |
 | `make enc-sweep` | no | 5,000 random legal encode jobs through `fth_top` against the model |
-| `make vectors` | no | the constant tables and vectors, in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0 |
+| `make vectors` | no | the constant tables and vectors, in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0, then the check of the PBCH generator against both |
 | `make accuracy PYTHON=build/venv/bin/python` | no | after `make vectors`, the block error rate, false-alarm and metric studies on the model (108 minutes on a shared machine) |
 | `make cycles PYTHON=build/venv/bin/python` | no | after `make vectors`, the engine cycle model |
 
