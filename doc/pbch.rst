@@ -41,15 +41,15 @@ Operation
 
 Software writes a search descriptor with KIND 1 and rings SDR_PROD, and the
 demodulator sends the new burst, if the job has one, as candidate 0 of the
-job's sequence number. The block validates the descriptor against the store,
-accepts the job into a batch slot and clears the valid bit of the slot that
-the new burst will overwrite. The burst is rate recovered as an AL 8
-candidate and lands in its store slot, not in the bank. Once it has landed,
-the combiner writes the combined candidate of each selected hypothesis into
-the job's bank, one hypothesis after another in ascending ``p``. Each
-hypothesis is dispatched as soon as its candidate is complete and its
-program has compiled. Records are written as hypotheses resolve, then the
-summary, then the status.
+job's sequence number. Once no other PBCH job is active, the block validates
+the descriptor against the store, accepts the job into a batch slot and
+clears the valid bit of the slot that the new burst will overwrite. The
+burst is rate recovered as an AL 8 candidate and lands in its store slot,
+not in the bank. Once it has landed, the combiner writes the combined
+candidate of each selected hypothesis into the job's bank, one hypothesis
+after another in ascending ``p``. Each hypothesis is dispatched as soon as
+its candidate is complete and its program has compiled. Records are written
+as hypotheses resolve, then the summary, then the status.
 
 Two batches can be open at once, as before, and at most one of them is a
 PBCH job. PDCCH batches run in the other slot beside it.
@@ -77,8 +77,9 @@ beat  bits     field
 Of the PDCCH fields, a PBCH job uses these:
 
 - CAND_ET (beat 0 bit 7) applies to the whole job as one candidate. Once a
-  hypothesis is detected, hypotheses not yet dispatched resolve as
-  HYP_SKIPPED.
+  hypothesis is detected after the timing compare (see "Hypotheses"),
+  hypotheses not yet dispatched resolve as HYP_SKIPPED. A CRC pass with the
+  wrong timing skips nothing.
 - DEADLINE and RESULT_ADDR keep their meaning.
 
 CAND_COUNT, SIZE_VALID, RNTI_VALID, the sizes, the RNTI masks, the RNTIs and
@@ -113,23 +114,27 @@ status shows the valid bits that the descriptor was checked against.
 Ordering
 ~~~~~~~~
 
-At most one PBCH job is active at a time. A PBCH job is active from its
-acceptance until its status is handed to the status writer, which is before
-the status is written. A descriptor with KIND 1 that reaches acceptance while
-a PBCH job is active waits there, unvalidated, until that job's status has
-been handed over, and is then validated against the store as that job left
-it. Acceptance stays in ring order, so every descriptor behind a waiting
-PBCH job waits too, and LLR beats of the waiting job and of later batches are
-held with TREADY low under the ingest rules. The deadline of a waiting job
-runs only from its acceptance. A descriptor whose read failed is not treated
-as a PBCH job and does not wait for an active one.
+At most one PBCH job is active at a time. A PBCH job is active from the
+cycle in which its descriptor is found legal until its status is handed to
+the status writer, which is before the status is written. A legal batch can
+wait for a free batch slot after its verdict, so a PBCH job is active before
+it is accepted. The verdict on a descriptor with KIND 1 waits while a PBCH
+job is active, and its store rules are then checked against the store as
+that job left it. Descriptors are judged in ring order, so every descriptor
+behind a waiting one waits too, and LLR beats of the waiting job and of
+later batches are held with TREADY low under the ingest rules. The deadline
+of a PBCH job runs from its acceptance, as for any batch. A descriptor whose
+read failed is not treated as a PBCH job and does not wait for an active
+one.
 
-While a PBCH job is active, PDCCH batches have one batch slot, so the next
-PDCCH batch lands only once the one beside the PBCH job has ended. Software
-that needs PDCCH throughput should not queue PBCH jobs back to back.
+While a PBCH job holds a batch slot, PDCCH batches have the other one, so the
+next PDCCH batch lands only once the one beside the PBCH job has ended.
+Software that needs PDCCH throughput should not queue PBCH jobs back to
+back.
 
-SRCH_ABORT applies to an accepted PBCH job as to any open batch. A waiting
-PBCH job has not been accepted and runs later as a new job.
+SRCH_ABORT applies to an accepted PBCH job as to any open batch. A PBCH job
+that waits for its verdict or for a slot has not been accepted and runs
+later as a new job.
 
 The new burst
 ~~~~~~~~~~~~~
@@ -138,39 +143,82 @@ The new burst is sent as candidate 0 of the job's batch sequence number, 864
 LLRs in 54 full beats, under the stream rules of the search path. It is rate
 recovered as an AL 8 candidate into 512 stored LLRs and written to NEW_SLOT.
 
-- A wrong length or TKEEP, a missing TLAST, or a beat of a later batch that
-  ends ingest before candidate 0 is complete fails the burst as an LLR error,
-  with the LOG_LLR entry and counts of the search path. Every hypothesis of
-  the job resolves as HYP_LLR_ERROR.
-- An uncorrectable error in the staging accumulator fails the burst as a
-  memory error. Every hypothesis resolves as HYP_MEM_ERROR with a LOG_ECC
-  entry, as for a candidate's staging error.
-- Before candidate 0 ends, a beat with another candidate index is out of
-  range and is dropped and logged as for PDCCH.
-- Ingest of a PBCH job ends when candidate 0 ends. Later beats with its
-  sequence number are behind the ingest pointer and are dropped and counted
-  in CNT_LLR_DROP, without a log entry.
-- Beats with the sequence number of a job without a new burst are dropped
-  and counted in the same way.
+The stream carries the LLRs as the demodulator delivers them, with the bit
+scrambling of TS 38.211 (NR; Physical channels and modulation), clause
+7.3.3.1 (Scrambling), already removed. The phase of that scrambling comes
+from the SS/PBCH block index, which the demodulator knows because it found
+the block, and which the descriptor does not carry. The search path already
+takes PDCCH LLRs this way, since its descriptor carries no scrambling
+identity either. The block removes only the payload scrambling of TS 38.212
+(NR; Multiplexing and channel coding), clause 7.1.2, which depends on the
+SFN and differs between the bursts of one TTI. The vector generator and the
+testbench's demodulator model leave the TS 38.211 scrambling out.
 
-Each store slot has a valid bit. Combining reads only valid slots, so a torn
-or corrupt burst is not used.
+Ingest of a PBCH job takes candidate 0 only, and it ends once, in the first
+of these cycles:
+
+- the cycle in which candidate 0 ends, whole or malformed (its TLAST, a
+  wrong TKEEP or length, or a beat with another candidate index before its
+  TLAST);
+- the cycle in which a beat of a later batch ends it under the ingest rules
+  of the search path;
+- the cycle in which the job is closed (host abort, deadline or failed
+  write).
+
+A later trigger changes nothing. The burst then has one of these outcomes:
+
+- A whole candidate 0 of the right length and TKEEP is stored, and the
+  valid bit of NEW_SLOT is set.
+- A wrong length or TKEEP (a missing TLAST included), or a beat with another
+  candidate index before the TLAST, fails the burst as an LLR error with one
+  LOG_LLR entry, counted in CNT_LLR_ERR. The beat with the other index is
+  dropped and counted in CNT_LLR_DROP without a log entry.
+- A beat of a later batch that ends ingest before candidate 0 is complete
+  fails the burst as an LLR error without a log entry, counted in
+  CNT_LLR_ERR, as the end of ingest fails an incomplete PDCCH candidate.
+- An uncorrectable error in the staging accumulator fails the burst as a
+  memory error, and every hypothesis resolves as HYP_MEM_ERROR with a
+  LOG_ECC entry, as for a candidate's staging error.
+
+After an LLR error every hypothesis of the job resolves as HYP_LLR_ERROR. A
+corrected read of the staging accumulator is counted in CNT_ECC_CORR and
+sets no record's corrected bit, as for a PDCCH candidate.
+
+Before the first beat of candidate 0, a beat with another candidate index is
+out of range. Its beats are dropped to its TLAST and logged once, as for
+PDCCH, and the burst can still follow. Once ingest of the job has ended,
+beats with its sequence number are behind the ingest pointer and are
+dropped and counted in CNT_LLR_DROP without a log entry. Ingest of a job
+without a new burst ends as soon as the ingest pointer reaches it, so its
+beats are dropped and counted in the same way.
+
+Each store slot has a valid bit, and only reset and the active PBCH job
+change it.
 
 ==============================================  ==========================
 event                                           valid bit
 ==============================================  ==========================
 reset                                           every slot cleared
-start of a job with NEW_BURST set, within 20    NEW_SLOT cleared
-cycles of its acceptance
+start of a job with NEW_BURST set, after its    NEW_SLOT cleared
+acceptance and before any LLR of its burst is
+stored
 new burst ends cleanly (right length, no        NEW_SLOT set
 ingest or staging error, batch not closed)
 uncorrectable store error while combining       that slot cleared
 ==============================================  ==========================
 
-Nothing else changes a valid bit. The status bit NEW_STORED tells whether
-the new burst was stored. A host abort or a deadline that comes before the
-burst ends leaves NEW_SLOT clear. One that meets the burst's end may fall on
-either side of it, and NEW_STORED and SLOT_VALID in the status say which.
+Nothing else changes a valid bit. The slots that a job names as older bursts
+were valid at its verdict, and no other job can change them before it
+starts, so combining reads only valid slots and a torn or corrupt burst is
+never used. Only the job's own uncorrectable store error can clear one of
+them later, and that error ends combining.
+
+The status bit NEW_STORED tells whether the new burst was stored. A host
+abort or a deadline that comes before the burst ends leaves NEW_SLOT clear.
+One that meets the burst's end may fall on either side of it, and NEW_STORED
+and SLOT_VALID in the status say which. A PBCH_STATE read between the job's
+acceptance and the storing of its first beat may show NEW_SLOT valid or
+clear.
 
 Hypotheses
 ~~~~~~~~~~
@@ -183,9 +231,10 @@ job's bank.
 
 A hypothesis is ready when the combiner has written its whole candidate and
 the program of its code has compiled. The combiner starts once the new burst
-has been stored, or at once for a job without a new burst, and writes the
-hypotheses in index order. Ready hypotheses are dispatched as PDCCH
-hypotheses are, older slot first and in index order, with these fields:
+has been stored, or right after the job starts for a job without a new
+burst, and writes the hypotheses in index order. Ready hypotheses are
+dispatched as PDCCH hypotheses are, older slot first and in index order,
+with these fields:
 
 ==============  ==========================================================
 field           value
@@ -227,6 +276,17 @@ A CRC-passing winner is post-processed before its record is written:
 Hypotheses whose combined candidates coincide decode to the same payload,
 and only the one whose ``p`` matches the decoded timing is detected.
 
+Under CAND_ET the search unit looks a PBCH result up after the timing
+compare, in the cycle in which its record's write request is first offered,
+and only HYP_DETECTED skips. Hypotheses not dispatched by that cycle resolve
+as HYP_SKIPPED, and those dispatched before it are decoded and keep their
+own outcome. At most four records of other hypotheses are requested between
+the cycle a result is taken and its own record request, as for PDCCH. A PBCH
+record with a payload takes two cycles more than a DCI record, so at the
+record times of the top level the look-up comes at most about 147 cycles
+after the take (4 x 30 + 27). This figure is worked out and has not been
+measured.
+
 The outcome codes gain one value:
 
 =====  ================  =====================================================
@@ -236,8 +296,9 @@ code   name              meaning
                          differ from ``p`` (PBCH only)
 =====  ================  =====================================================
 
-HYP_TIMING is not an error outcome and does not count in the status's error
-count.
+HYP_TIMING is not an error outcome. The error outcomes stay codes 5 to 9,
+so HYP_TIMING counts neither in the status's error count nor toward
+JOB_HYP_ERRORS.
 
 Result record
 ~~~~~~~~~~~~~
@@ -266,8 +327,9 @@ beat  bits     field
 
 PAYLOAD, RAW and the metric are zero unless the outcome is HYP_DETECTED,
 HYP_THRESHOLD or HYP_TIMING. Bit 4 is also set when a corrected read of the
-burst store went into the hypothesis's candidate. ``p`` is written for every
-outcome.
+burst store went into the hypothesis's candidate, but not for a corrected
+read of the staging accumulator while the burst was stored. ``p`` is written
+for every outcome.
 
 Ranked summary
 ~~~~~~~~~~~~~~
@@ -333,12 +395,14 @@ job as they end a PDCCH batch, and the combiner is running work of the job.
 It stops at a word boundary, and the job's status and the release of its
 bank wait until it has stopped, so a later batch never finds combiner writes
 in its bank. Hypotheses not yet dispatched resolve as HYP_ABORTED, whether or
-not their candidate was complete.
+not their candidate was complete. This holds from the cycle of acceptance
+on, even before the combiner has started.
 
 An uncorrectable error in a store read stops the combiner in the same way.
-The hypothesis whose candidate was being formed and all later ones resolve
-as HYP_LLR_ERROR. Hypotheses whose candidates were complete before the error
-are decoded normally, because their words passed the check. The valid bit of
+The hypothesis whose candidate the failing read was forming and all later
+ones resolve as HYP_LLR_ERROR. Hypotheses whose candidates were read in full
+before the failing read are decoded normally, because their words passed the
+check. The valid bit of
 each slot with the error is cleared, each slot read with the error counts
 once in CNT_UNC_STORE and CNT_ECC_UNCORR, and each such slot makes one
 LOG_STORE entry, which also sets the interrupt's ERROR bit. The status is not
@@ -347,6 +411,13 @@ the next job are correct without a reset, and a descriptor that names the
 cleared slot as an older burst is illegal until a burst has been stored
 there again. The failed records and the LOG_STORE entries fall under the
 recovery bound of the search path.
+
+The combiner reads every word of every combined burst once for each
+hypothesis that it forms, and the counters count reads. A single error in a
+stored word therefore adds one to CNT_ECC_CORR for each hypothesis formed
+after it appeared. No store read after a failing one is counted. A stop
+ends the reads at a word boundary, so the read counts of a stopped job
+depend on when the stop came.
 
 A reset ends all jobs with no status, as on the search path. It clears
 all valid bits and PBCH_ACTIVE, and the store scrubs itself with the other
@@ -358,9 +429,10 @@ Requests that meet
 
 - A stop (host abort, deadline or failed write) that meets the new burst's
   end may fall on either side of it, and NEW_STORED says which.
-- When a stop and an uncorrectable store error come in the same cycle, the
-  unresolved hypotheses take HYP_ABORTED, and the error still clears its
-  slot, counts and logs.
+- A stop and an uncorrectable store error that meet may fall on either
+  side. When the failure comes first, the hypotheses from the failing one on
+  resolve as HYP_LLR_ERROR, and otherwise as HYP_ABORTED. The error clears
+  its slot, counts and logs in both cases.
 - A hypothesis whose candidate is completed in the cycle of a stop resolves
   as HYP_ABORTED.
 - A detection under CAND_ET does not stop the combiner. The skipped
@@ -529,17 +601,21 @@ fth_pbch_scramble   scrambling masks of the job
 fth_pbch_combine    basis words, flips, sums and bank writes
 ==================  ==========================================================
 
-**Store.** Each slot is one ``fth_ram_1r1w`` of 32 words of 128 bits with
-SECDED (137 bits), on three fakeregfile_32x46 macros like the staging
-accumulator, twelve macros in all. The write port takes the staging writes
-of a new burst and the read port serves the combiner, and a slot of its own
-for each burst lets the combiner read word ``w`` of all bursts in one
-cycle. The wrappers scrub themselves in 32 cycles after reset. The store
-does not rely on the scrub, because a slot is read only while valid and is
-valid only after all 32 of its words have been written.
+**Store.** Each slot is one ``fth_ram_sp`` of 32 words of 128 bits with
+SECDED (137 bits), on three fakeram_32x46 macros, twelve macros in all. A
+slot is written only by the new burst of the active job and read only by the
+combiner, which starts after that burst's outcome, so one port serves both.
+A slot of its own for each burst lets the combiner read word ``w`` of all
+bursts in one cycle. The wrappers scrub themselves in 32 cycles after
+reset. The store does not rely on the scrub, because a slot is read only
+while valid and is valid only after all 32 of its words have been written.
 
-**Masks.** The masks of a job are ready within 8 cycles of its start and hold
-until its end. A job without a new burst starts combining after them.
+**Masks.** The masks of a job are ready within 8 cycles of its start, and
+``o_scramble_valid`` pulses once per job when they are, before any
+hypothesis event. fth_srch keeps its own copy for the records of the job,
+which can be written long after the unit has finished. A job without a new
+burst starts combining once the masks are ready, and ``o_done_valid`` waits
+for them even after a stop.
 
 **Combiner pipeline.** A word read in cycle ``t`` is checked and corrected in
 ``t + 1``, flipped in ``t + 2``, summed and limited in ``t + 3`` and presented
@@ -557,8 +633,9 @@ backpressure.
 ===============================  ====  =========================================
 port                             dir   meaning
 ===============================  ====  =========================================
-i_job_valid                      in    an accepted PBCH job starts, only while
-                                       ``o_idle`` is high
+i_job_valid                      in    a PBCH job starts, in the cycle in
+                                       which fth_llr takes the slot's bound
+                                       outcome, only while ``o_idle`` is high
 i_job                            in    ``fth_pbch_job_t``: batch slot, bank,
                                        sequence number, CELL_ID, LMAX,
                                        NEW_BURST, NEW_SLOT, OLD_MASK, DIST,
@@ -566,17 +643,20 @@ i_job                            in    ``fth_pbch_job_t``: batch slot, bank,
 o_idle                           out   no job in the unit
 o_slot_valid[4]                  out   valid bits of the store slots
 o_scramble_valid, o_scramble[4]  out   masks ``m[0]`` to ``m[3]`` of the job,
-                                       32 bits each, ``m[0]`` in the low bits
+                                       32 bits each, ``m[0]`` in the low bits,
+                                       once per job
 o_burst_valid, o_burst_code      out   outcome of the new burst,
                                        ``fth_burst_code_e``
 o_hyp_valid, o_hyp_index,        out   candidate of hypothesis ``h`` written,
 o_hyp_corr                             and whether a corrected store read
                                        went into it
-o_fail_valid, o_fail_index       out   uncorrectable store error while
-                                       forming hypothesis ``h``, which and
-                                       every later hypothesis fail
+o_fail_valid, o_fail_index       out   uncorrectable store read while
+                                       forming hypothesis ``h``, six cycles
+                                       after the read, ``h`` and every later
+                                       hypothesis fail
 i_stop_valid                     in    the job's slot has stopped (host abort,
-                                       deadline, failed write)
+                                       deadline, failed write), ignored while
+                                       no job is in the unit
 o_done_valid                     out   the job has ended in the unit
 ===============================  ====  =========================================
 
@@ -615,36 +695,56 @@ i_scrub_busy                     in    STATUS.SCRUB_BUSY, checked by an
 BURST_MEM_ERROR (2) or BURST_CLOSED (3, the batch was closed before the
 burst ended).
 
-**Job sequence.** A job starts at ``i_job_valid``, which fth_srch sends once
-the slot has expanded its hypotheses, and the valid bit of NEW_SLOT clears
-in that cycle. With a new burst it waits for ``i_burst_valid``.
-BURST_STORED sets the valid bit and starts combining. Any other code ends the
-job, and fth_srch fails or has aborted its hypotheses. Combining runs to the
-last hypothesis unless a stop or a store error ends it. ``o_done_valid``
-comes when no bank or store write of the job is left, the burst outcome (if
-owed) has arrived and all LOG_STORE entries have been taken, and ``o_idle``
-rises in the next cycle.
+**Job sequence.** A job starts at ``i_job_valid``. fth_srch sends it in the
+cycle in which fth_llr takes the slot's bound outcome, which comes after the
+slot has expanded its hypotheses, and the valid bit of NEW_SLOT clears at
+the end of that cycle. fth_llr can store a beat of the burst in the next
+cycle at the earliest, and its store write comes three cycles after the
+beat, so the clear always comes first. The combiner never writes a bank
+that fth_llr has not bound, for the same reason. Every slot named in
+OLD_MASK is valid at the start, because only the active job changes valid
+bits.
 
-**Stop.** From the cycle after ``i_stop_valid`` no store read starts and no
-hypothesis event is sent. Words already read are written, so
-``o_done_valid`` follows within 6 cycles, or later while a burst outcome or
-a log entry is still owed. fth_llr sends BURST_CLOSED for a burst cut by the
-close.
+With a new burst the unit waits for ``i_burst_valid``. BURST_STORED sets the
+valid bit and starts combining once the masks are ready. Any other code ends
+the job, and fth_srch fails or has aborted its hypotheses. Combining runs to
+the last hypothesis unless a stop or a store error ends it.
+``o_done_valid`` comes when the masks have been sent, no bank or store write
+of the job is left, the burst outcome (if owed) has arrived and all
+LOG_STORE entries have been taken, and ``o_idle`` rises in the next cycle.
 
-**Store error.** An uncorrectable word found in the correct stage stops the
-reads in the next cycle, and that word and the words after it in the
-pipeline are not written. ``o_fail_valid`` names the hypothesis being
-formed, the valid bits of the failing slots clear at the same edge, the
-counts leave in that cycle, and one LOG_STORE entry per failing slot waits
-on the log port in slot order. Words of the failed hypothesis already
-written stay in the bank, where nothing loads them.
+**Stop.** ``i_stop_valid`` acts from the cycle of ``i_job_valid`` to the
+cycle before ``o_done_valid`` and is ignored at other times. fth_srch sends
+it in the cycle after its slot stops, or together with ``i_job_valid`` when
+the slot stopped before the job started. The store read of the stop cycle is
+still made, and no read starts after it. Words already read are checked,
+counted and written, but no hypothesis event and no ``o_fail_valid`` is sent
+from the cycle after the stop. An uncorrectable error in one of those words
+still clears its slot, counts and makes its LOG_STORE entry.
+``o_done_valid`` follows within 6 cycles, or later while the masks, a burst
+outcome or a log entry are still owed. fth_llr sends BURST_CLOSED for a
+burst cut by the close. A job stopped in its start cycle still clears the
+valid bit of NEW_SLOT, and its burst outcome is BURST_CLOSED.
+
+**Store error.** A word read in cycle ``t`` with an uncorrectable error is
+found in ``t + 1``. The read of ``t + 1`` is still made and is discarded
+without being counted, and no read starts from ``t + 2``. The failing word
+and the discarded one are not written. The words read before ``t`` are
+written by ``t + 4``, and a candidate that they complete has its hypothesis
+event by ``t + 5``. The valid bits of the failing slots clear and the counts
+leave in ``t + 1``. ``o_fail_valid`` follows in ``t + 6``, after every
+hypothesis event of the job, and names the hypothesis that the failing read
+was forming. One LOG_STORE entry per failing slot waits on the log port in
+slot order. Words of the failed hypothesis already written stay in the bank,
+where nothing loads them.
 
 What can meet in the unit:
 
-- A store slot's write and read cannot meet. Only the active job's burst
-  is written, and combining starts after its outcome, which follows its
-  last store write. The scrub ends before any job can start.
-- The three changes of a valid bit come in job order, one at a time.
+- A store slot's write and read cannot meet, so one port per slot
+  suffices. Only the active job's burst is written, and combining starts
+  after its outcome, which follows its last store write. The scrub ends
+  before any job can start.
+- The changes of a valid bit come in job order, one at a time.
 - A combiner bank write and a staging write cannot meet in one bank, because
   a PBCH batch's staging writes go to the store and no other batch is bound
   to the job's bank. fth_llr asserts this.
@@ -652,14 +752,19 @@ What can meet in the unit:
   sub-bank. The write wins and the loads read other sub-banks in that
   cycle, as for a staging write, because the write is presented a cycle
   ahead.
-- When a stop and a store error meet, both take effect, and fth_srch
-  resolves the hypotheses as HYP_ABORTED.
+- A stop and a store error that meet both take effect. Whichever of
+  ``i_stop_valid`` and ``o_fail_valid`` comes first decides how fth_srch
+  resolves the hypotheses from the failing one on.
+- A stop in the cycle of ``i_job_valid`` is taken with the start.
 
-Assertions: ``i_job_valid`` only while idle and not scrubbing, no store write
-to a slot being read, at most one store write and one bank write a cycle, a
-bank word inside candidates 0 to ``H - 1`` of the job's bank, hypothesis
-events in index order and none after a stop or a failure, one burst outcome
-per job with a new burst, exactly one ``o_done_valid`` per job, and no bank
+Assertions: ``i_job_valid`` only while idle and not scrubbing, every slot of
+OLD_MASK valid at ``i_job_valid``, no store read and write of one slot in a
+cycle, at most one store write and one bank write a cycle, a bank word
+inside candidates 0 to ``H - 1`` of the job's bank, exactly one
+``o_scramble_valid`` per job and before any hypothesis event, hypothesis
+events in index order and none after a stop or in or after the cycle of
+``o_fail_valid``, at most one ``o_fail_valid`` per job, one burst outcome per
+job with a new burst, exactly one ``o_done_valid`` per job, and no bank
 write after it.
 
 Changes to other units
@@ -667,9 +772,13 @@ Changes to other units
 
 **fth_srch.**
 
-- Acceptance decodes KIND, applies the PBCH legality rules with
-  ``o_slot_valid`` of fth_pbch, and holds a KIND 1 header in the intake while
-  a PBCH job is active. A failed read takes no part in this.
+- The intake decodes KIND. The verdict on a KIND 1 descriptor waits in the
+  decide state while a PBCH job is active, and its store rules are checked
+  against ``o_slot_valid`` of fth_pbch in the verdict cycle, not when the
+  header is taken. A failed read takes no part in this.
+- A PBCH job is active from its legal verdict, through its wait in the
+  staging register, until its status is handed to the status writer.
+  PBCH_STATE.PBCH_ACTIVE shows this, and SRCH_IDLE also waits for it.
 - A legal PBCH job becomes a slot batch of ``H`` candidates at AL 8, each
   enabling size 0 with A = 32, and one valid RNTI of value 0 with mask 1. So
   expansion, the program table and dispatch are unchanged. The slot keeps
@@ -680,20 +789,33 @@ Changes to other units
   HYP_LLR_ERROR, BURST_MEM_ERROR as HYP_MEM_ERROR with LOG_ECC entries of
   engine 0, and ``o_fail_valid`` drops the hypotheses from ``o_fail_index``
   on as HYP_LLR_ERROR. Drops meet aborts as they do today.
-- The skip of a detection under CAND_ET covers all hypotheses of a PBCH
-  slot, although each has a candidate of its own.
+- For a PBCH slot the CAND_ET look-up moves from the cycle after the pick to
+  the first cycle of the record's write state, after the timing compare, so
+  only a HYP_DETECTED outcome after that compare skips. The skip covers all
+  hypotheses of the slot, although each has a candidate of its own, and the
+  slot still stops for the two cycles in which the skip travels.
 - A requeued PBCH hypothesis loads its candidate again, which stays in the
   bank until the job ends.
-- The fth_llr outcome of a PBCH job is bound when NEW_BURST is set, with
-  ``pbch``, NEW_SLOT, one candidate and AL 8, and not bound otherwise.
-- Every abort of the slot (host abort, deadline, failed write) also pulses
-  ``i_stop_valid``. The summary, the status and the bank release of a PBCH
-  slot wait for ``o_done_valid``.
+- The fth_llr outcome of a PBCH job is always bound, with ``pbch``,
+  NEW_BURST, NEW_SLOT and AL 8.
+- ``i_job_valid`` goes to fth_pbch in the cycle in which fth_llr takes the
+  slot's bound outcome, and is sent for every PBCH slot. A slot that has
+  stopped before then sends ``i_stop_valid`` in the same cycle. A later
+  abort of the slot (host abort, deadline, failed write) sends
+  ``i_stop_valid`` in the cycle after it starts.
+- The summary and the status of a PBCH slot wait for ``o_done_valid``. The
+  bank release waits for it as well as for the end event, for no engine load
+  on the bank and for every program use to settle, as for any slot.
+- The slot copies ``m[0]`` to ``m[3]`` when ``o_scramble_valid`` pulses, and
+  the post-processing of its records reads the copy.
 - Records of PBCH hypotheses pass a post-processing stage after the DCI
   deinterleaver: XOR with the mask of ``v(p)``, the fixed wiring of PBCH_ILV,
   and the timing compare. It adds two cycles to a record with a payload.
 - The ranking sets no duplicate for a PBCH slot and gives ``p`` to the
   summary.
+- ``is_error_code`` covers codes 5 to 9 only. It now reads "HYP_ABORTED or
+  above", which would count HYP_TIMING (10) in the slot's error count and
+  give JOB_HYP_ERRORS.
 - New ports: ``i_threshold[6]`` (THR_PBCH last), the fth_pbch job port and
   PBCH_STATE.PBCH_ACTIVE. SRCH_IDLE also waits for an active PBCH job.
 
@@ -707,19 +829,38 @@ fth_ras is unchanged.
 
 **fth_llr.**
 
-- ``fth_llr_batch_t`` gains ``pbch`` and the store slot. A PBCH batch has
-  one candidate at AL 8.
+- ``fth_llr_batch_t`` gains ``pbch``, ``burst`` and the store slot. A PBCH
+  batch with a burst has one stream candidate at AL 8, and one without a
+  burst has none.
 - The staging writes of a PBCH batch go to the store port instead of the
   bank, in the same order and cycles. Its candidate event goes to fth_pbch
   as the burst outcome instead of to fth_srch. A close before the burst
   ends gives BURST_CLOSED, at once for a batch whose ingest has not begun
   and otherwise once the staging pipeline holds nothing of the burst.
-- Ingest of a PBCH batch ends at its burst outcome. The end event follows
-  and the ingest pointer moves on, so the next batch's beats need not wait
-  for a close.
+- Ingest of a PBCH batch ends once. The ingest pointer moves on in the
+  cycle in which candidate 0 is handed to staging, whole or bad, unless an
+  ahead beat or a close has moved it already, and a later trigger does
+  nothing. The end event follows once the staging pipeline holds nothing of
+  the burst, so it comes after the burst outcome. The next batch's beats
+  need not wait for a close.
+- A beat with another candidate index before the TLAST of candidate 0 hands
+  candidate 0 over as bad with its log entry, as today, and that ends
+  ingest. The beat is then behind the pointer and is dropped without a log
+  entry.
+- A PBCH batch without a burst is passed as soon as it is at the head of
+  the outcome queue, as a closed batch is, without a walk, and its end
+  event follows. Its bank is closed and released by the rules of any bound
+  batch.
+- The candidate checks of the stream use a count of 1 for a PBCH batch with
+  a burst. Candidates 0 to ``H - 1`` of its bank are written by fth_pbch,
+  and engines load them once the slot's LLRs-ready bits are set by
+  ``o_hyp_valid``. The rule that an engine loads a candidate only after its
+  ``CAND_OK`` event reads, for a PBCH batch, only after its ``o_hyp_valid``.
 - A write port from fth_pbch into the banks. A write presented in cycle
   ``t`` is written in ``t + 1``, and the loads leave its sub-bank free as
-  they do for the staging write of the next cycle.
+  they do for the staging write of the next cycle. The existing assertion
+  that a bank is written only while bound holds for these writes, because
+  the job starts only once its bank is bound.
 
 **fth_dma.** ``srch_desc_merge`` decodes KIND from beat 0 and the PBCH fields
 from beat 3 into ``fth_srch_desc_t``. ``srch_cand_beats`` is zero for a KIND
@@ -749,10 +890,13 @@ Memories
 =============  =====  ===========================  ============================
 memory         count  size each                    form
 =============  =====  ===========================  ============================
-burst store    4      32 x 128 bits                1R1W register files, SECDED,
-                                                   3 fakeregfile_32x46 each
+burst store    4      32 x 128 bits                one-port RAMs, SECDED,
+                                                   3 fakeram_32x46 each
 unit table     1      32 x 512 bits                constant table in logic
 =============  =====  ===========================  ============================
+
+fakeram_32x46 joins the macros of the top level in the synthesis
+configuration.
 
 Cycle budget
 ~~~~~~~~~~~~
@@ -796,12 +940,16 @@ change for it. Two cases are slower:
   The status follows at about 2,420 (3,780), or about 2,570 (3,930) with the
   late compile. The second frames only shorten this.
 
-With the plan's word-major order, where each candidate is complete only
-after all 512 writes, the target case would post at about 1,510 cycles at
-880 and the 16-hypothesis job at about 4,160. It would still meet the
-target, with 840 cycles to spare in the 16-hypothesis job instead of 1,220.
-The mask generator runs at the job's start, before the burst ends, and is
-not on the path.
+In the plan's word-major order the combiner reads word ``w`` of every burst
+once and writes it to all ``H`` candidates before it moves to word
+``w + 1``. Candidate ``h`` is then complete at write ``31 H + h``, which is
+write 127 for hypothesis 3 of the target case, as in hypothesis order, so
+the target case posts at the same cycle in both orders. The order matters
+for the 16-hypothesis job. Its candidates all complete between writes 496
+and 511, the first dispatch on the last engine moves from 142 to 514, and
+the last result comes at 2,685 (4,049 at 880), with the status at about
+2,790 (4,150). Both orders meet the target. The mask generator runs at the
+job's start, before the burst ends, and is not on the path.
 
 Decisions
 ~~~~~~~~~
@@ -812,29 +960,47 @@ Where the plan was silent or wrong we decided as follows.
   names the record and the bank candidate, because records, counts and the
   summary then stay dense as for PDCCH.
 - The combiner writes hypothesis by hypothesis instead of reading each word
-  index once for all hypotheses, because the first hypothesis is then
-  ready after 32 writes instead of 512.
+  index once for all hypotheses, because a job of 16 hypotheses then posts
+  its status about 370 cycles sooner. The target case of four hypotheses
+  posts at the same cycle in either order. The cost is that each store word
+  is read once per hypothesis, so a single error in it is corrected and
+  counted once per hypothesis.
 - The constant table holds the 32 unit codewords in stored order instead of
   the information positions and interleavers, because the generator then
   needs only XORs per word and keeps no basis memory that would need
   protection.
-- The valid bit of NEW_SLOT clears as the job starts, right after its
-  acceptance, rather than at the first store write, so that a clear valid
-  bit and NEW_STORED of 0 always go together, whatever the stream timing.
+- The valid bit of NEW_SLOT clears as the job starts rather than at the
+  first store write, so that a clear valid bit and NEW_STORED of 0 always go
+  together, whatever the stream timing.
+- A PBCH job starts when fth_llr takes its bound outcome rather than at the
+  end of expansion, because the valid bit then clears before any store
+  write and the combiner never writes a bank that fth_llr has not bound.
+  Every slot reaches that cycle, stopped or not, so ``i_job_valid`` is
+  always sent, and a stop that came earlier is sent with it.
 - A burst whose clean end meets an abort stays stored, because its outcome
   follows its last write and nothing is torn.
-- Ingest of a PBCH job ends at its burst outcome, because ingest of a batch
-  otherwise ends only at the next batch's first beat or at a close, and the
-  combiner would wait for the demodulator.
+- Ingest of a PBCH job ends once, in the cycle in which candidate 0 ends,
+  whole or malformed, unless a later batch's beat or a close ended it
+  first. Without this, ingest of a batch ends only at the next batch's
+  first beat or at a close, and the combiner would wait for the demodulator.
+  A single trigger keeps the pointer from moving twice and leaves no window
+  in which a stray beat of the job is logged.
+- A beat with another candidate index during candidate 0 fails the burst as
+  malformed and ends ingest, as the PDCCH rule ends the earlier candidate.
+  The beat itself is then behind the pointer and is not logged, because a
+  PBCH job has no other candidate that it could start.
 - A job without a new burst needs at least one older slot and decodes the
   payload at distance 0, which need not hold a burst, because the arithmetic
   only needs one reference. Every ``p`` at or above the largest distance is
   then legal.
 - Without a new burst OLD_MASK may name all four slots, because the limit
   is the four bursts that the store holds.
-- A job without a new burst is passed to fth_llr as not bound, so beats sent
-  under its sequence number are dropped and counted like those of a failed
-  batch.
+- A job without a new burst is bound in fth_llr like any PBCH job and ends
+  its ingest as soon as the pointer reaches it. As an unbound batch it
+  would get no end event, and its slot could never be released. Its beats
+  are dropped and counted like those of a failed batch. Its release can
+  wait for the ingest of earlier batches to end, which delays only the
+  reuse of its slot.
 - Distance 0 and equal distances are legal for older slots, because such
   bursts combine without flips and need no rule of their own.
 - A CRC pass with the wrong timing gets its own outcome, HYP_TIMING, with
@@ -844,12 +1010,26 @@ Where the plan was silent or wrong we decided as follows.
 - The duplicate bit is always 0 for PBCH, because detections of one job
   differ in ``p``.
 - CAND_ET treats the job as one candidate, because at most one hypothesis
-  of a job can be right.
-- A store error fails only the hypotheses whose candidates were not
-  complete, because complete candidates were formed from words that passed
-  their check.
-- A waiting PBCH job holds the intake in ring order, because acceptance and
-  the outcome queue of fth_llr keep sequence order.
+  of a job can be right. The look-up uses the outcome after the timing
+  compare, because several hypotheses can pass the CRC with one payload and
+  only the one whose ``p`` matches is right. Ignoring CAND_ET for PBCH was
+  the alternative, and it would decode every hypothesis of a job whose
+  answer was already found.
+- A store error is reported six cycles after its read, once every word read
+  before it has been written and its hypothesis event sent. Reported at the
+  check, it could come before the event of the hypothesis in front, which
+  would then never be ready and would hang the slot.
+- A store error fails only the hypotheses whose candidates were not read in
+  full before the failing read, because the others were formed from words
+  that passed their check.
+- A PBCH job is active from its legal verdict, not from its acceptance,
+  because a legal batch can wait in the staging register for a slot, and a
+  second job judged meanwhile would be checked against a store that the
+  first has not yet changed. Checking the store when the job takes its slot
+  was not chosen, because a job that failed there would need a failure path
+  after its outcome has gone to fth_llr.
+- A PBCH descriptor whose verdict waits holds the intake in ring order,
+  because acceptance and the outcome queue of fth_llr keep sequence order.
 - KIND takes the reserved byte 31:24 of beat 0, because software already
   sees it as a byte and it leaves room for more kinds.
 - fth_crc keeps its ports, because a masked check against one all-zero RNTI
@@ -861,5 +1041,21 @@ Where the plan was silent or wrong we decided as follows.
 - VERSION moves to minor 0x0100 (0x00010100), so software can tell a build with PBCH jobs.
 - The status waits for the LOG_STORE entries, so it does not post ahead of the
   log entry of the error that it reports.
-- The store is four 1R1W slots, because the combiner reads a word of every
-  burst in each cycle while a new burst can be written into its own slot.
+- The store is four one-port slots, because a slot's write and the
+  combiner's reads never meet, and the one-port macro is two thirds of the
+  area of the register file. One slot per burst lets the combiner read a
+  word of every burst in each cycle.
+- fth_srch keeps its own copy of the masks, because records of a job can be
+  written long after fth_pbch has finished it.
+- The error outcomes stay codes 5 to 9, so HYP_TIMING is neither an error
+  nor a detection.
+- The stream carries PBCH LLRs with the TS 38.211 bit scrambling removed,
+  because the phase of that scrambling comes from the SS/PBCH block index,
+  which the demodulator has and the descriptor does not.
+- A corrected read of the staging accumulator sets no record's corrected
+  bit, because a PDCCH candidate does not set it either, and the stored
+  burst may serve later jobs. Corrected store reads set it, because they
+  belong to the forming of that hypothesis's candidate.
+- ``i_stop_valid`` is ignored while no job is in the unit, because a slot
+  can still stop after fth_pbch has finished its part, and the stop then
+  has nothing to act on.
