@@ -168,7 +168,8 @@ of these cycles:
 A later trigger changes nothing. The burst then has one of these outcomes:
 
 - A whole candidate 0 of the right length and TKEEP is stored, and the
-  valid bit of NEW_SLOT is set.
+  valid bit of NEW_SLOT is set, unless the staging accumulator fails it
+  (last case below).
 - A wrong length or TKEEP (a missing TLAST included), or a beat with another
   candidate index before the TLAST, fails the burst as an LLR error with one
   LOG_LLR entry, counted in CNT_LLR_ERR. The beat with the other index is
@@ -398,19 +399,18 @@ in its bank. Hypotheses not yet dispatched resolve as HYP_ABORTED, whether or
 not their candidate was complete. This holds from the cycle of acceptance
 on, even before the combiner has started.
 
-An uncorrectable error in a store read stops the combiner in the same way.
-The hypothesis whose candidate the failing read was forming and all later
-ones resolve as HYP_LLR_ERROR. Hypotheses whose candidates were read in full
-before the failing read are decoded normally, because their words passed the
-check. The valid bit of
-each slot with the error is cleared, each slot read with the error counts
-once in CNT_UNC_STORE and CNT_ECC_UNCORR, and each such slot makes one
-LOG_STORE entry, which also sets the interrupt's ERROR bit. The status is not
-written before these entries are in the log. The job's remaining decodes and
-the next job are correct without a reset, and a descriptor that names the
-cleared slot as an older burst is illegal until a burst has been stored
-there again. The failed records and the LOG_STORE entries fall under the
-recovery bound of the search path.
+An uncorrectable error in a store read stops the combiner in the same way. The
+hypothesis whose candidate the failing read was forming and all later ones
+resolve as HYP_LLR_ERROR. Hypotheses whose candidates were read in full before
+the failing read are decoded normally, because their words passed the check.
+The valid bit of each slot with the error is cleared, each slot read with the
+error counts once in CNT_UNC_STORE and CNT_ECC_UNCORR, and each such slot
+makes one LOG_STORE entry, which also sets the interrupt's ERROR bit. The
+status is not written before these entries are in the log. The job's remaining
+decodes and the next job are correct without a reset, and a descriptor that
+names the cleared slot as an older burst is illegal until a burst has been
+stored there again. The failed records and the LOG_STORE entries fall under
+the recovery bound of the search path.
 
 The combiner reads every word of every combined burst once for each
 hypothesis that it forms, and the counters count reads. A single error in a
@@ -813,11 +813,11 @@ Changes to other units
   and the timing compare. It adds two cycles to a record with a payload.
 - The ranking sets no duplicate for a PBCH slot and gives ``p`` to the
   summary.
-- ``is_error_code`` covers codes 5 to 9 only. It now reads "HYP_ABORTED or
-  above", which would count HYP_TIMING (10) in the slot's error count and
-  give JOB_HYP_ERRORS.
+- ``is_error_code`` covers codes 5 to 9 only. In release 1.0 it takes every
+  code from HYP_ABORTED up, which would count HYP_TIMING (10) in the slot's
+  error count and give JOB_HYP_ERRORS.
 - New ports: ``i_threshold[6]`` (THR_PBCH last), the fth_pbch job port and
-  PBCH_STATE.PBCH_ACTIVE. SRCH_IDLE also waits for an active PBCH job.
+  PBCH_STATE.PBCH_ACTIVE.
 
 **fth_pe and fth_crc.** ``fth_dispatch_t`` gains ``pbch``, and fth_pe drives
 ``i_init_syndrome`` of fth_crc with zero for a PBCH frame instead of the
