@@ -4,10 +4,11 @@ Design review
 The architecture plan was reviewed before design work started, by reviewers
 who had only the requirements and the plan. Each row below is a fault that
 was shown with a concrete case, together with the fix taken into the
-specification and the test or run that covers it. Later reviews of the plan
-and of changes to fth_llr follow in their own tables. Test names are those
-of the testbenches today, and each make target is that of the group or unit
-test that runs the case. Where a test does not reach the exact case of the
+specification and the test or run that covers it. Later reviews of the plan,
+of changes to fth_llr and of PBCH combining follow in their own tables. Test
+names are those of the testbenches today, except in the PBCH review, whose
+tests are planned, and each make target is that of the group or unit test
+that runs the case. Where a test does not reach the exact case of the
 review, the row says so.
 
 First review
@@ -346,3 +347,181 @@ SRCH_ABORT and the deadline across that beat and passes.
      - ``ras_llr_reads`` of ``make test-top_ras``. Passes, CNT_UNC_LLR +8.
        The interface does not say which words are read twice, so the test
        holds the count between one and two per sibling load.
+
+Review of PBCH combining
+------------------------
+
+PBCH combining, the first later feature, changes the architecture and was
+reviewed twice, each time by a reviewer who had no part in it. The first
+round took the PBCH section of the plan with only the requirements and the plan
+(rows P1 to P5). The second took the specification written from the fixed
+plan, "PBCH combining", and worked concrete cases through it against the
+interface specification and the design notes (rows Q1 to Q9). The second
+round also listed statements that could be read two ways, and each of them
+has been made definite in the specification. It found that a PBCH
+descriptor waiting in ring order cannot deadlock the intake, and its
+recount of the other budgets agreed with the specification.
+
+The feature is not built. Each test below is a planned case of ``make
+test-top_pbch``, a planned group of top-level tests, except ``perf_pbch``,
+which is planned for ``make test-top_perf``. None of them is written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - P1
+     - Job A brings a new burst into slot 3 while job B, validated just after
+       A was accepted, combines slot 3 as its newest burst. B reads the old
+       burst, or half of each, and no error is raised.
+     - high
+     - At most one PBCH job is active, and the next is validated only once
+       the first has handed over its status. Q1 tightens when a job becomes
+       active.
+     - ``pbch_store_order``, planned and not yet written: two PBCH jobs back
+       to back over the same slots with a PDCCH batch between, each checked
+       against the model.
+   * - P2
+     - A host abort, a deadline or a store error 50 cycles into combining
+       posts the status and hands the bank to the next PDCCH batch while the
+       combiner still writes candidates into it.
+     - high
+     - The mask generator and the combiner are running work of the job. They
+       stop at a word boundary, and the status and the bank release wait for
+       them (PBCH combining, "Aborts and errors").
+     - ``pbch_stop_combine``, planned and not yet written: each of the three
+       stops during combining, followed by a PDCCH batch on the same bank,
+       checked against the model.
+   * - P3
+     - An abort during the write of a new burst, or a staging error in it,
+       leaves its slot torn, or wrong with fresh check bits, and still valid.
+     - medium
+     - The slot's valid bit clears when the job starts and is set only at a
+       clean end of the burst. NEW_STORED in the status tells whether the
+       burst was stored.
+     - ``pbch_torn_burst``, planned and not yet written: an abort in the
+       middle of the burst and a staging error, each followed by a job that
+       names the slot and must be illegal.
+   * - P4
+     - At L_max = 8 the half-frame bit is not known before decoding, so a
+       check against a guessed bit rejects a correct decode, and with SSBs
+       every 5 ms the frame distance itself depends on it.
+     - medium
+     - Distances are given in half-frames, and a hypothesis is the newest
+       burst's position in its TTI in half-frames (0 to 15).
+     - ``pbch_half_frame``, planned and not yet written: combining of SSBs
+       every 5 ms and every 20 ms, with the half-frame bit 0 and 1.
+   * - P5
+     - The new burst landed as candidate 0, was dispatchable at its TLAST,
+       and was later overwritten by the combined candidate of hypothesis 0.
+     - medium
+     - The new burst lands only in the store, and a PBCH hypothesis is ready
+       only when the combiner has written its candidate.
+     - ``pbch_raw_burst``, planned and not yet written: a job with
+       hypothesis 0 selected, checked against the model.
+   * - Q1
+     - PDCCH batches hold both slots while the legal PBCH job C waits for
+       one. Job D, which names C's NEW_SLOT as an older burst, is judged
+       against the store before C starts, and later combines that slot while
+       C's burst is written into it or after the burst failed.
+     - high
+     - A PBCH job is active from its legal verdict, and the verdict on a
+       KIND 1 descriptor, with its store checks, waits while one is active
+       (PBCH combining, "Ordering").
+     - ``pbch_staged_verdict``, planned and not yet written: the case above
+       with C's burst stored and with it failed, checking D's status,
+       SLOT_VALID and records against the model.
+   * - Q2
+     - Under CAND_ET the first CRC pass of a single-burst job of 16
+       hypotheses skipped the undispatched ones before the timing compare
+       made it HYP_TIMING. The right ``p`` was skipped and the job detected
+       nothing.
+     - high
+     - For PBCH the look-up takes the outcome after the timing compare, when
+       the record's write request is first offered, and only HYP_DETECTED
+       skips.
+     - ``pbch_cand_et_timing``, planned and not yet written: that job with
+       the right ``p`` at 9 and hypotheses waiting for engines, expecting
+       one detection, for ``p`` = 9.
+   * - Q3
+     - A store error in word 0 to 3 of hypothesis ``h`` was reported before
+       the event of hypothesis ``h`` - 1, which then never became ready, so
+       the batch slot never resolved and no status posted.
+     - high
+     - ``o_fail_valid`` comes six cycles after the failing read, after the
+       event of every hypothesis read in full before it, and names the
+       hypothesis of that read (PBCH combining, "fth_pbch").
+     - ``pbch_store_error_edge``, planned and not yet written: double flips
+       through the backdoor in words 0 to 4 of hypotheses above 0. The
+       status must post, hypothesis ``h`` - 1 must decode and ``h`` on must
+       fail.
+   * - Q4
+     - A job without a new burst went to fth_llr as not bound, so it never
+       got an end event and its slot was never released. Two such jobs stop
+       the search path.
+     - high
+     - Every PBCH job is bound in fth_llr. One without a burst ends its
+       ingest at the head of the outcome queue and gets its end event, and
+       its bank is released as any other.
+     - ``pbch_redecode_release``, planned and not yet written: three jobs
+       without a new burst in a row and then a PDCCH batch, each status
+       posted and both slots used again.
+   * - Q5
+     - Both the TLAST of candidate 0 and the burst outcome three cycles later
+       ended ingest. A next batch sent without a gap moved the pointer twice
+       and lost its beats, and a stray beat in between was logged or not
+       depending on its timing.
+     - medium
+     - Ingest of a PBCH job ends once, at the first of the end of candidate
+       0 (whole or malformed), an ahead beat and a close. Later beats of the
+       job are dropped without a log entry (PBCH combining, "The new
+       burst").
+     - ``pbch_ingest_end``, planned and not yet written: a PDCCH batch right
+       behind the burst, then stray beats of candidate 1 and a repeat of
+       candidate 0, with counters, log and both batches checked.
+   * - Q6
+     - A deadline or abort during expansion stops the slot before the job
+       starts in fth_pbch, and the specification said neither whether the
+       combiner then runs on a stopped slot nor how the job ends.
+     - medium
+     - The job starts for every slot when fth_llr takes its bound outcome,
+       with the stop in the same cycle when the slot stopped earlier. The
+       start clears NEW_SLOT, and an owed burst ends as closed.
+     - ``pbch_early_stop``, planned and not yet written: DEADLINE of 1 and
+       SRCH_ABORT right after acceptance, with and without a new burst,
+       checking the status, NEW_STORED, SLOT_VALID and the next batch on the
+       bank.
+   * - Q7
+     - The scrambling masks were held only until fth_pbch finished its part,
+       while records of a 16-hypothesis job are written up to about 1,800
+       cycles later with a payload that needs them.
+     - medium
+     - fth_srch copies the masks into the slot when ``o_scramble_valid``
+       pulses, once per job.
+     - ``pbch_late_records``, planned and not yet written: a 16-hypothesis
+       job on one enabled engine, so that most records come long after
+       combining, with every payload checked against the model.
+   * - Q8
+     - HYP_TIMING (10) lies above HYP_ABORTED, so the error rule of fth_srch
+       counts it, and a job with one detection and 15 timing mismatches
+       ends with JOB_HYP_ERRORS.
+     - low
+     - Error outcomes are codes 5 to 9, and the rule of fth_srch is changed
+       to match.
+     - ``pbch_timing_count``, planned and not yet written: that job,
+       expecting JOB_OK and an error count of 0.
+   * - Q9
+     - The budget compared hypothesis order with a word-major order of 512
+       writes, but word-major writes ``32 H`` words, so in the target case
+       both orders post at the same cycle.
+     - low
+     - Budget recomputed. Hypothesis order is kept because the
+       16-hypothesis job posts about 370 cycles sooner (PBCH combining,
+       "Cycle budget").
+     - ``perf_pbch``, planned and not yet written: the four-burst target case
+       and the 16-hypothesis job, measured against 5,000 cycles.
