@@ -352,15 +352,15 @@ Review of PBCH combining
 ------------------------
 
 PBCH combining, the first later feature, changes the architecture and was
-reviewed twice, each time by a reviewer who had no part in it. The first
-round took the PBCH section of the plan with only the requirements and the plan
+reviewed twice, each time by a reviewer who had no part in it. The first round
+took the PBCH section of the plan with only the requirements and the plan
 (rows P1 to P5). The second took the specification written from the fixed
 plan, "PBCH combining", and worked concrete cases through it against the
-interface specification and the design notes (rows Q1 to Q9). The second
-round also listed statements that could be read two ways, and each of them
-has been made definite in the specification. It found that a PBCH
-descriptor waiting in ring order cannot deadlock the intake, and its
-recount of the other budgets agreed with the specification.
+interface specification and the design notes (rows Q1 to Q9). The second round
+also listed statements that could be read two ways, and each of them has been
+made definite in the specification. It found that a PBCH descriptor waiting in
+ring order cannot deadlock the intake, and its recount of the other budgets
+agreed with the specification.
 
 The feature is not built. Each test below is a planned case of ``make
 test-top_pbch``, a planned group of top-level tests, except ``perf_pbch``,
