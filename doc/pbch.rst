@@ -700,8 +700,9 @@ cycle in which fth_llr takes the slot's bound outcome, which comes after the
 slot has expanded its hypotheses, and the valid bit of NEW_SLOT clears at
 the end of that cycle. fth_llr can store a beat of the burst in the next
 cycle at the earliest, and its store write comes three cycles after the
-beat, so the clear always comes first. The combiner never writes a bank
-that fth_llr has not bound, for the same reason. Every slot named in
+beat, so the clear always comes first. Because the job starts only once
+fth_llr has bound its bank, the combiner never writes an unbound bank.
+Every slot named in
 OLD_MASK is valid at the start, because only the active job changes valid
 bits.
 
