@@ -44,16 +44,19 @@ o_pslverr    out  1      unmapped address, or a write to a read-only register
 ===========  ===  =====  =====================================================
 
 Every access completes in its first access phase. A write to a read-only
-register or an unmapped address has no effect.
+register or an unmapped address has no effect. A read returns the value that
+the register held in the setup phase, and a write takes effect at the edge
+that ends its access phase, so a read that follows a write sees it. PRDATA is
+zero for writes, for WO registers and for unmapped addresses.
 
 AXI4 manager
 ~~~~~~~~~~~~
 
 The manager issues INCR bursts of 128-bit beats (``AxSIZE`` 4) that never
 cross a 4 KB boundary, with ``AxCACHE`` 0011, ``AxPROT`` 000 and ``AxLOCK``
-0. It has up to eight reads outstanding on eight IDs and uses one write ID.
-Read data of different IDs may interleave. Write data follows its address in
-order.
+0. It has up to eight reads outstanding on eight IDs, each read burst at most
+eight beats, and uses one write ID. Read data of different IDs may
+interleave. Write data follows its address in order.
 
 ==============  ===  =====  ==================================================
 port            dir  width  meaning
@@ -138,8 +141,9 @@ o_cb_tuser      out  16     bits 7:0 job tag, bits 14:8 valid bits in this
 ==============  ===  =====  ==================================================
 
 A frame carries ``E`` coded bits in ``ceil(E / 64)`` beats. The abort flag is
-set on the last beat of a frame that was cut short by ENC_ABORT. Such a frame
-still ends with TLAST.
+set on the last beat of a frame that was cut short by ENC_ABORT or by a
+memory error. Such a frame still ends with TLAST, and its bits are the first
+bits of the job's whole frame.
 
 Reset
 -----
