@@ -148,22 +148,34 @@ bits of the job's whole frame.
 Reset
 -----
 
-``i_rst_n`` is the only reset, so the block has one reset domain. Outputs
-take their reset values from the first edge at which ``i_rst_n`` is sampled
-low. While it is low, no port accepts or starts a transfer: ``o_pready`` and ``o_llr_tready``
-are low, the AXI manager holds every VALID and ``o_axi_rready`` and
-``o_axi_bready`` low, and ``o_cb_tvalid`` is low. ``o_irq`` is low. Every
-register takes its reset value and every ring index is zero.
+``i_rst_n`` is the only reset, so the block has one reset domain. In every
+cycle in which ``i_rst_n`` is low, no port accepts or starts a transfer:
+``o_pready`` and ``o_llr_tready`` are low, the AXI manager holds every VALID
+and ``o_axi_rready`` and ``o_axi_bready`` low, and ``o_cb_tvalid`` is low.
+The other outputs take their reset values at the first edge at which
+``i_rst_n`` is sampled low, and ``o_irq`` is then low. Every register takes
+its reset value, every ring index is zero and every status ring phase is 1.
 
-In the first cycle after reset, APB accesses complete normally: an access
+A reset abandons every job and every transfer. No job accepted or read
+before it posts a status. AXI transfers in flight are abandoned, so the
+memory model must be reset with the block. A coded-bit frame in progress
+ends without TLAST, and the modulator must drop it. Beats held in the LLR
+input register are lost, and the demodulator starts again with batch
+sequence number 0.
+
+APB accesses complete normally from the first cycle after reset. An access
 whose setup phase is sampled at the first edge with ``i_rst_n`` high
-completes at the next edge. The block
-then scrubs every SECDED memory, writing zero data with valid check bits to
-every word, and STATUS.SCRUB_BUSY reads 1 for exactly 2,048 cycles from the
-first cycle after reset, the depth of the deepest memory. During the scrub ``o_llr_tready`` stays low and no descriptor is
-fetched. Doorbells written during the scrub are kept and acted on when it
-ends. An AXI transfer in flight when reset is asserted is abandoned. The
-memory model must be reset with the block.
+completes at the next edge. An access whose setup phase falls in reset, or
+whose access phase is held by it, completes in the first cycle after reset.
+A read made this way returns the reset value of its register, except that
+STATUS and ENGINE_STATE show their live state.
+
+The block then scrubs every SECDED memory, writing zero data with valid
+check bits to every word, and STATUS.SCRUB_BUSY reads 1 for exactly 2,048
+cycles from the first cycle after reset, the depth of the deepest memory.
+During the scrub ``o_llr_tready`` stays low and no descriptor is fetched, so
+the AXI manager is idle. Doorbells written during the scrub are kept and
+acted on when it ends.
 
 Registers
 ---------
