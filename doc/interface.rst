@@ -122,8 +122,11 @@ beats. Every beat but the last has all lanes kept. The last beat keeps lanes
 0 to ``(E - 1) mod 16`` and has TLAST. TKEEP must be contiguous from lane 0.
 
 The batch sequence number is the count of search descriptors consumed since
-SRCH_EN was last set, modulo 2^16. The first descriptor consumed has number
-0. The demodulator sends batches in sequence order.
+reset or since a CTRL write last set SRCH_EN from 0, modulo 2^16. The first
+descriptor consumed has number 0. Such a CTRL write clears SRCH_SEQ and
+takes ingest back to sequence number 0, and the clear wins over a descriptor
+consumed in the same cycle. Writing CTRL with SRCH_EN already set changes
+neither. The demodulator sends batches in sequence order.
 
 Coded-bit stream (manager)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -283,30 +286,45 @@ A ring of ``2^SIZE`` entries has indices 0 to ``2^SIZE - 1``. A SIZE above 8
 acts as 8. Software must program SIZE 1 to 8. A SIZE of 0 gives a ring whose
 only index is 0, so a descriptor ring of that size never holds work and a
 status ring of that size is always full, and its jobs never post. Ring indices and phases are cleared
-only by reset. CONS of a descriptor ring advances, and a search descriptor
-takes its sequence number, when the descriptor has been read into the block.
-Up to two descriptors of each ring are read ahead. A descriptor
-ring holds work while PROD differs from CONS. A status ring is full when
-``(SSR_PROD + 1) mod 2^SIZE`` equals SSR_CONS. Ring registers must not be
-changed while the ring's enable is set.
+only by reset, and writes to BASE, SIZE or the software index leave them
+alone. A ring starts at the address whose bits 39:32 are BASE_HI and bits
+31:4 are BASE_LO, with bits 3:0 zero. Descriptor ``i`` is read from
+``BASE + 64 i`` on the search ring and ``BASE + 32 i`` on the encode ring.
+
+A descriptor ring holds work while PROD differs from CONS. A status ring is
+full when ``(SSR_PROD + 1) mod 2^SIZE`` equals SSR_CONS. Only the low SIZE
+bits of PROD and CONS take part in these comparisons. CONS of a descriptor
+ring advances, and a search descriptor takes its sequence number, when the
+descriptor has been read into the block, and a descriptor whose read failed
+is consumed in the same way. Up to two descriptors of each ring are read
+ahead. Clearing SRCH_EN or ENC_EN stops the reading of new descriptors only,
+and every descriptor already read runs to its status. Ring registers must
+not be changed while the ring's enable is set.
 
 The watchdog limit of a frame is ``WDOG_BASE + WDOG_SCALE * N`` cycles from
-dispatch, at least twice the worst legal decode at the reset values.
+dispatch, at least twice the worst legal decode at the reset values. A limit
+below 2 acts as 2.
+
+An engine shows busy in ENGINE_STATE while either of its two frames holds a
+hypothesis. Clearing an ENGINE_EN bit stops new dispatches to that engine,
+and frames already running on it finish.
 
 The shipped build has four engines. A build with fewer engines
 (``NUM_ENGINES`` of fth_top, 1 to 4) keeps the same register map. ENGINE_EN
 then resets to ``2^NUM_ENGINES - 1``, its bits of absent engines read 0 and
 ignore writes, and the busy and quarantined bits of absent engines in
-ENGINE_STATE read 0. The error log and the records name only engines that
-exist.
+ENGINE_STATE read 0. The error log names only engines that exist.
 
 The interrupt is ``|(IRQ_STATUS & IRQ_ENABLE)``. SRCH_DONE (ENC_DONE) sets
 when COAL_COUNT statuses of that job type have been posted since the bit was
 last clear, or when COAL_TIMER cycles have passed since the first unsignalled
 status. A COAL_COUNT of 0 turns the count trigger off. Statuses posted while
 the bit is set are covered by it, and a status posted in the cycle of its W1C
-counts toward the next interrupt. ERROR sets whenever an entry enters the
-error log, for a held status when it moves into the log.
+counts toward the next interrupt. A hardware set wins over a W1C of the
+same bit in the same cycle. ERROR sets whenever an entry enters the error
+log, for a held status when it moves into the log. An entry dropped at a
+full log does not set it. ``o_irq`` is registered and follows IRQ_STATUS and
+IRQ_ENABLE one cycle later.
 
 Memory formats
 --------------
@@ -581,10 +599,9 @@ and JOB_ABORTED. A frame that has started is cut short. Its next beat offered
 after the abort (a beat held under backpressure does not change) is its last,
 with TLAST, the abort flag and the valid-bit count of the coded bits that it
 carries, and the job gets JOB_ABORTED. Descriptors already read ahead are not
-affected and run as new jobs. Clearing ENC_EN stops the reading of new
-descriptors only. A descriptor already read runs to its status, its payload
-read included, and ENC_IDLE reads 1 once no encode job is held in the block,
-whatever the ring still holds.
+affected and run as new jobs. A descriptor already read when ENC_EN is
+cleared runs to its status, its payload read included, and ENC_IDLE reads 1
+once no encode job is held in the block, whatever the ring still holds.
 
 Statuses and ordering
 ~~~~~~~~~~~~~~~~~~~~~
