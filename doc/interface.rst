@@ -331,7 +331,8 @@ Memory formats
 
 Memory is little-endian. Bit ``b`` of a 128-bit beat is bit ``b mod 8`` of
 byte ``b / 8``. Every structure is 16-byte aligned. Fields below give bit
-ranges within their beat.
+ranges within their beat. Bits that the tables leave out are reserved. The
+block writes them as zero and ignores them when it reads.
 
 Search batch descriptor
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -354,9 +355,15 @@ beat  bits     field
 3     127:0    reserved
 ====  =======  ===============================================================
 
+The A and RNTI mask of a size that SIZE_VALID leaves out, and an RNTI that
+RNTI_VALID leaves out, are ignored.
+
 The candidate table holds CAND_COUNT entries of 16 bits, entry ``c`` in bytes
 ``2c`` and ``2c + 1``: bits 2:0 aggregation level code (0 to 4 for AL 1 to
-16), bits 9:3 start CCE (reported only), bits 13:10 enabled sizes.
+16), bits 9:3 start CCE (reported only), bits 13:10 enabled sizes. It is read
+as ``ceil(CAND_COUNT / 8)`` beats from CAND_ADDR, and entries of the last beat
+past CAND_COUNT are ignored. The table is not read when CAND_COUNT is 0 or
+above 64 or CAND_ADDR is not 16-byte aligned.
 
 Hypotheses are numbered in candidate-major order: for each candidate in table
 order, each enabled size in ascending size index.
@@ -376,8 +383,12 @@ A batch is illegal when any of these holds:
 - a valid size's RNTI mask is zero or selects an RNTI that is not valid;
 - CAND_ADDR or RESULT_ADDR is not 16-byte aligned.
 
-An illegal batch yields one status with JOB_ILLEGAL and nothing else: no result
-record, no summary and no decode. Its LLR beats are dropped.
+An illegal batch yields one status with JOB_ILLEGAL and zero counts, and
+nothing else: no result record, no summary and no decode. It still takes its
+sequence number, and its LLR beats are dropped. A failed descriptor or table
+read gives JOB_AXI_ERROR whatever the fields hold, and an uncorrectable error
+in the table gives JOB_MEM_ERROR. Both are decided ahead of the legality
+rules.
 
 Result record
 ~~~~~~~~~~~~~
@@ -402,7 +413,9 @@ beat  bits     field
 
 Payload bits at and above A are zero. The payload, metric and RNTI index are
 zero unless the outcome is HYP_DETECTED or HYP_THRESHOLD. Outcomes 5 to 9 are
-error outcomes.
+error outcomes. Each record of an accepted batch is written exactly once, and
+apart from its records and the summary the block writes nothing in the
+result buffer.
 
 Hypothesis outcomes:
 
@@ -429,9 +442,11 @@ count in bits 6:0, the hypothesis count in bits 14:8 and the batch sequence
 number in bits 31:16. Detections follow, four 32-bit entries per beat, ranked
 by ``(metric, hypothesis index)``, starting in beat 1: bits 5:0 hypothesis
 index, bit 6 duplicate, bits 19:8 metric, bits 22:20 RNTI index. Only
-HYP_DETECTED hypotheses are detections. Only beats that hold entries are
-written, and unused entries and bits 127:32 of beat 0 are written as zero. A detection is a duplicate when a better-ranked detection has the
-same A, RNTI index and CRC bits.
+HYP_DETECTED hypotheses are detections. Beat 0 and the beats that hold
+entries are written, each once, and unused entries and bits 127:32 of beat 0
+are written as zero. A detection is a duplicate when a better-ranked
+detection has the same A, RNTI index and CRC bits. The CRC bits are the 24
+decoded bits that follow the payload.
 
 Encode descriptor
 ~~~~~~~~~~~~~~~~~
@@ -449,8 +464,10 @@ beat  bits     field
 1     127:0    reserved
 ====  =======  ===============================================================
 
-The legal (A, E) set is given in ``standard.rst``. An encode descriptor
-outside it yields one status with JOB_ILLEGAL and no stream frame.
+The payload is read as ``ceil(A / 128)`` beats from PAYLOAD_ADDR with bits
+3:0 taken as zero, and payload bits from A on are ignored. The legal (A, E)
+set is given in ``standard.rst``. An encode descriptor outside it yields one
+status with JOB_ILLEGAL and no stream frame.
 
 Status entry
 ~~~~~~~~~~~~
@@ -466,9 +483,13 @@ bits     field
 13:10    job code, ``fth_job_code_e``
 22:16    detections (search)
 30:24    hypotheses with an error outcome (search)
-47:32    batch sequence number (search) or TAG (encode)
+47:32    batch sequence number (search) or TAG in 39:32 (encode)
 95:64    cycles from acceptance to completion
 =======  =====================================================================
+
+The detection and error counts are zero in encode statuses and in the status
+of a batch that was not accepted. When the descriptor read of an encode job
+fails, the TAG field of its status is not defined.
 
 Job codes:
 
@@ -481,19 +502,40 @@ code   name            meaning
 3      JOB_AXI_ERROR   SLVERR or DECERR on the job's reads or writes
 4      JOB_ABORTED     host abort
 5      JOB_DEADLINE    deadline passed
-6      JOB_MEM_ERROR   encode job hit an uncorrectable memory error
+6      JOB_MEM_ERROR   uncorrectable memory error in an encode job or in a
+                       candidate table
 =====  ==============  =======================================================
+
+A batch with a HYP_ABORTED outcome always carries JOB_AXI_ERROR,
+JOB_ABORTED or JOB_DEADLINE.
 
 Error log entry
 ~~~~~~~~~~~~~~~
 
-The search unit logs HYP_MEM_ERROR and HYP_PROG_ERROR as ECC entries and
-HYP_ENGINE_ERROR as watchdog entries. ERRLOG_DATA0 bits 3:0 give the kind (1 ECC, 2 watchdog, 3 AXI, 4 LLR, 5
-status write), bits 5:4 the engine, bits 11:6 the hypothesis, bit 12 the batch
-slot and bits 31:16 the batch sequence number. A failed read logs the batch
-sequence number with zero slot and hypothesis, and for an encode job bits
-31:16 hold the descriptor ring index. For a failed status write,
-DATA1 to DATA4 hold the whole status entry, DATA1 its low word.
+The error log is a FIFO of 16 entries. ERRLOG_DATA0 to ERRLOG_DATA4 show
+the head entry, and a write to ERRLOG_POP with bit 0 set drops it. A pop of
+an empty log has no effect. One entry enters per cycle, and a failed status
+goes ahead of the other kinds. A pop frees its place in the cycle of the
+write, so an entry that arrives in that cycle is kept.
+
+ERRLOG_DATA0 bits 3:0 give the kind (1 ECC, 2 watchdog, 3 AXI, 4 LLR, 5
+status write), bits 5:4 the engine, bits 11:6 the hypothesis, bit 12 the
+batch slot and bits 31:16 the batch sequence number. DATA1 to DATA4 read 0
+except for a failed status write.
+
+- ECC entries are made for HYP_MEM_ERROR and HYP_PROG_ERROR, one for each
+  failed hypothesis, with the engine that ran it, or engine 0 for an error in
+  the staging accumulator. An uncorrectable error in a candidate table logs
+  an ECC entry with the batch sequence number.
+- A watchdog entry is made for each HYP_ENGINE_ERROR, with its engine.
+- An AXI entry of a failed read holds the batch sequence number with zero
+  slot and hypothesis, and for an encode job bits 31:16 hold the descriptor
+  ring index instead. A failed record write logs the sequence number, slot
+  and hypothesis of the record.
+- An LLR entry holds the batch sequence number and slot, and the candidate
+  index in the hypothesis field.
+- For a failed status write, DATA0 holds only the kind, and DATA1 to DATA4
+  hold the whole status entry, DATA1 its low word.
 
 Operation
 ---------
