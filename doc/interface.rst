@@ -653,16 +653,16 @@ Statuses and ordering
 - A batch status is written only after every record and summary write of the
   batch has its B response, so software that sees the status sees the
   results. Record writes of one batch complete in any order.
-- When a status ring is full, the completed job waits. Later completions queue
-  behind it.
+- When a status ring is full, the completed job waits. Later completions of
+  that ring queue behind it, and statuses of the other ring go on.
 - A status write that fails still advances the producer index, and the whole
   status enters the error log. The slot keeps what it held, the status of two
   laps back, whose phase is the one that the next lap expects. Software must
   write the logged status into the slot, or clear the slot, before it reads
   that slot again. When the log is full, the failed status waits
   in a holding register (ERRLOG_STAT bit 8) until an entry is popped, and no
-  later status is written meanwhile. Other error kinds arriving at a full log
-  are dropped and counted in CNT_LOG_DROP.
+  later status of either ring is written meanwhile. Other error kinds
+  arriving at a full log are dropped and counted in CNT_LOG_DROP.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -670,7 +670,10 @@ Requests that meet
 - A doorbell written while a descriptor fetch is in flight is seen by the
   next fetch decision. No descriptor is lost or fetched twice.
 - Two open batches hold separate batch slots. Dispatch serves the older
-  batch's ready hypotheses first, each batch in hypothesis index order.
+  batch's ready hypotheses first, each batch in hypothesis index order. A
+  hypothesis goes to the lowest-numbered engine that is enabled, not
+  quarantined or restarting, and has both frames free, and otherwise to the
+  lowest such engine with one free frame.
 - Record writes of one batch and the status write of another may interleave
   in any order.
 - An abort or deadline that meets a completing frame: the result stands if it
@@ -696,7 +699,8 @@ correct without a reset.
   carries JOB_AXI_ERROR, and otherwise the first of abort and deadline
   decides. An abort or deadline after every hypothesis has resolved leaves the
   job code unchanged. An uncorrectable error in a candidate table gives
-  JOB_MEM_ERROR with the abort treatment and an ECC log entry. A record or
+  JOB_MEM_ERROR and an ECC log entry, and is otherwise handled as a failed
+  table read. A record or
   summary write error gives the batch the abort treatment and JOB_AXI_ERROR
   after its other writes complete.
 - A watchdog expiry fails only the expired frame (HYP_ENGINE_ERROR), counts
@@ -709,15 +713,22 @@ correct without a reset.
 - An engine that restarts more than RESTART_LIMIT times is quarantined until
   software clears and sets its ENGINE_EN bit, which also clears its restart
   count. The last enabled engine that is not quarantined is never
-  quarantined. An engine's restart count clears after GOOD_CLEAR consecutive
-  good decodes, which are results with HYP_DETECTED, HYP_CRC_FAIL,
-  HYP_EARLY_STOP or HYP_THRESHOLD.
+  quarantined, and engines that cross the limit in the same cycle are taken
+  in index order. An engine's restart count clears after GOOD_CLEAR
+  consecutive good decodes, which are results with HYP_DETECTED,
+  HYP_CRC_FAIL, HYP_EARLY_STOP or HYP_THRESHOLD. Any other result ends the
+  run, and a GOOD_CLEAR of 0 acts as 1. A watchdog expiry in the cycle in
+  which a rising ENGINE_EN bit clears the quarantine and the count neither
+  counts nor quarantines.
 - An uncorrectable error in the compiler's own buffers (generator columns
   and interleaver pattern) fails that compile, which is tried again. No
   hypothesis fails and nothing is logged, but the error is counted in
   CNT_UNC_PROG and CNT_ECC_UNCORR. An uncorrectable error in a program store
   word fails the hypotheses that read it with HYP_PROG_ERROR, and the program
   is compiled again into another slot for later hypotheses.
+- An uncorrectable read of an LLR bank fails, with HYP_MEM_ERROR, every
+  hypothesis whose engine load reads that word. An uncorrectable error in
+  the staging accumulator fails the hypotheses of its candidate.
 - Within an encode job, the errors of the "Encode jobs" section apply. An
   uncorrectable error fails only the job or hypothesis that owns the data. A
   single error is corrected, counted and reported in the record's corrected
