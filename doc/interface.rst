@@ -544,8 +544,9 @@ Search batches
 ~~~~~~~~~~~~~~
 
 Software writes descriptors, advances SDR_PROD and streams the candidates'
-LLRs. A batch is accepted when it takes one of the two batch slots, and its
-DEADLINE and the status cycle count run from that cycle. The block fetches each descriptor and its candidate table, validates the
+LLRs. A batch is accepted when it takes one of the two batch slots (the
+lower one when both are free), and its DEADLINE and the status cycle count
+run from that cycle. The block fetches each descriptor and its candidate table, validates the
 batch, binds it to a free LLR bank and expands its hypotheses. A hypothesis
 runs when its candidate's LLRs have ended with TLAST and its program is
 compiled. Decoding follows the arithmetic in ``design.rst``. Each hypothesis's
@@ -562,8 +563,8 @@ taken and its own record request. Siblings dispatched before the look-up
 are decoded and keep their own outcome.
 
 SRCH_ABORT applies to open batches only, those accepted whose status has not
-been written. Descriptors already read ahead run
-as new batches. At the deadline, or on SRCH_ABORT, hypotheses that have not been dispatched
+been written, and has no effect when none is open. Descriptors already read
+ahead run as new batches. At the deadline, or on SRCH_ABORT, hypotheses that have not been dispatched
 resolve as HYP_ABORTED, running frames are flushed within 64 cycles, the
 records and summary are written, and the status carries JOB_DEADLINE or
 JOB_ABORTED. A result that the search unit takes before its flush stands,
@@ -617,7 +618,8 @@ after its descriptor has been consumed, and the status cycle count runs from
 that cycle. Frames leave in job order. The next job's fetch and encode overlap
 the current frame's output. A job's status is offered for posting after its
 last beat is accepted, or, for a job without a frame, after the status of the
-job before it.
+job before it. The status cycle count ends in the cycle of that offer, so a
+wait for status ring space is not counted.
 
 The job's code is decided by the first of these that applies:
 
