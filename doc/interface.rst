@@ -143,10 +143,12 @@ o_cb_tuser      out  16     bits 7:0 job tag, bits 14:8 valid bits in this
                             other beat), bit 15 abort flag
 ==============  ===  =====  ==================================================
 
-A frame carries ``E`` coded bits in ``ceil(E / 64)`` beats. The abort flag is
-set on the last beat of a frame that was cut short by ENC_ABORT or by a
-memory error. Such a frame still ends with TLAST, and its bits are the first
-bits of the job's whole frame.
+A frame carries ``E`` coded bits in ``ceil(E / 64)`` beats, and the bits of
+its last beat past ``E`` are zero. The abort flag is set on the last beat of
+a frame that was cut short by ENC_ABORT or by a memory error. Such a frame
+still ends with TLAST. A frame cut by ENC_ABORT carries the first coded bits
+of the job's whole frame. A frame cut by a memory error carries them in
+every beat but the last, whose data is zero.
 
 Reset
 -----
