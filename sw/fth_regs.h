@@ -62,6 +62,9 @@
 
 /* REGISTER FIELDS */
 #define FTH_ID_VALUE            0x46534C31u
+#define FTH_VERSION_VALUE       0x00010000u
+#define FTH_VERSION_MAJOR(v)    (((v) >> 16) & 0xFFFFu)
+#define FTH_VERSION_MINOR(v)    ((v) & 0xFFFFu)
 #define FTH_CTRL_SRCH_EN        (1u << 0)
 #define FTH_CTRL_ENC_EN         (1u << 1)
 #define FTH_CMD_SRCH_ABORT      (1u << 0)
@@ -75,8 +78,32 @@
 #define FTH_IRQ_ERROR           (1u << 2)
 #define FTH_ERRLOG_COUNT(v)     ((v) & 0x1Fu)
 #define FTH_ERRLOG_HELD         (1u << 8)
+#define FTH_ENGINE_EN_MASK      0xFu
 #define FTH_ENGINE_BUSY(v)      ((v) & 0xFu)
 #define FTH_ENGINE_QUAR(v)      (((v) >> 8) & 0xFu)
+#define FTH_RESTART_LIMIT(v)    ((v) & 0xFFu)
+#define FTH_GOOD_CLEAR(v)       (((v) >> 16) & 0xFFu)
+#define FTH_RESTART_CFG_VALUE(limit, good) \
+  ((((uint32_t)(limit)) & 0xFFu) | ((((uint32_t)(good)) & 0xFFu) << 16))
+#define FTH_WDOG_BASE(v)        ((v) & 0xFFFFu)
+#define FTH_WDOG_SCALE(v)       (((v) >> 16) & 0xFFu)
+#define FTH_WDOG_CFG_VALUE(base, scale) \
+  ((((uint32_t)(base)) & 0xFFFFu) | ((((uint32_t)(scale)) & 0xFFu) << 16))
+#define FTH_RING_BASE_LO_MASK   0xFFFFFFF0u
+#define FTH_RING_BASE_HI_MASK   0xFFu
+#define FTH_RING_SIZE_MASK      0xFu
+#define FTH_RING_INDEX_MASK     0xFFu
+#define FTH_SRCH_SEQ_MASK       0xFFFFu
+#define FTH_THR_MASK            0xFFFu
+#define FTH_COAL_COUNT_MASK     0xFFu
+#define FTH_COAL_TIMER_MASK     0xFFFFu
+#define FTH_ERRLOG_POP_BIT      (1u << 0)
+
+/* RESET VALUES OTHER THAN ZERO */
+#define FTH_ENGINE_EN_RESET     0xFu
+#define FTH_RESTART_CFG_RESET   0x00100004u
+#define FTH_WDOG_CFG_RESET      0x00040100u
+#define FTH_COAL_COUNT_RESET    1u
 #define FTH_THR_SHIPPED         0xFFFu  /* reset value of every THR_AL register */
 
 /* AGGREGATION LEVEL CODES */
@@ -107,7 +134,7 @@ enum fth_job_code {
   FTH_JOB_MEM_ERROR = 6
 };
 
-/* SEARCH BATCH DESCRIPTOR, 64 bytes */
+/* SEARCH BATCH DESCRIPTOR, 64 bytes at BASE + 64 * index */
 struct fth_search_desc {
   uint8_t cand_count;      /* 6:0 count, 7 candidate early termination */
   uint8_t size_valid;      /* 3:0 */
@@ -125,7 +152,7 @@ struct fth_search_desc {
 #define FTH_CAND_ENTRY(al, cce, sizes) \
   ((uint16_t)(((al) & 0x7u) | (((cce) & 0x7Fu) << 3) | (((sizes) & 0xFu) << 10)))
 
-/* ENCODE DESCRIPTOR, 32 bytes */
+/* ENCODE DESCRIPTOR, 32 bytes at BASE + 32 * index */
 struct fth_encode_desc {
   uint16_t a;              /* 9:0 */
   uint8_t tag;
@@ -137,6 +164,7 @@ struct fth_encode_desc {
 };
 
 /* STATUS ENTRY, 16 bytes */
+#define FTH_STATUS_BYTES         16u
 #define FTH_STATUS_INDEX(w0)     ((w0) & 0xFFu)
 #define FTH_STATUS_PHASE(w0)     (((w0) >> 8) & 0x1u)
 #define FTH_STATUS_TYPE(w0)      (((w0) >> 9) & 0x1u)
@@ -144,6 +172,10 @@ struct fth_encode_desc {
 #define FTH_STATUS_DETECT(w0)    (((w0) >> 16) & 0x7Fu)
 #define FTH_STATUS_ERRORS(w0)    (((w0) >> 24) & 0x7Fu)
 #define FTH_STATUS_SEQ(w1)       ((w1) & 0xFFFFu)
+#define FTH_STATUS_TAG(w1)       ((w1) & 0xFFu)
+#define FTH_STATUS_CYCLES(w2)    (w2)
+#define FTH_JOB_SEARCH           0u
+#define FTH_JOB_ENCODE           1u
 
 /* RESULT RECORD, 32 bytes at result_addr + 32 * hypothesis */
 #define FTH_RESULT_BYTES         32u
@@ -157,5 +189,29 @@ struct fth_encode_desc {
 #define FTH_RESULT_RNTI(w0)      (((w0) >> 25) & 0x7u)
 #define FTH_RESULT_A(w1)         ((w1) & 0xFFu)
 #define FTH_RESULT_METRIC(w1)    (((w1) >> 8) & 0xFFFu)
+
+/* RANKED SUMMARY at result_addr + 2048, entries from beat 1 */
+#define FTH_SUMMARY_DETECT(w0)   ((w0) & 0x7Fu)
+#define FTH_SUMMARY_HYPS(w0)     (((w0) >> 8) & 0x7Fu)
+#define FTH_SUMMARY_SEQ(w0)      (((w0) >> 16) & 0xFFFFu)
+#define FTH_SUMMARY_ENTRY_HYP(v)     ((v) & 0x3Fu)
+#define FTH_SUMMARY_ENTRY_DUP(v)     (((v) >> 6) & 0x1u)
+#define FTH_SUMMARY_ENTRY_METRIC(v)  (((v) >> 8) & 0xFFFu)
+#define FTH_SUMMARY_ENTRY_RNTI(v)    (((v) >> 20) & 0x7u)
+
+/* ERROR LOG, ERRLOG_DATA0 */
+enum fth_log_kind {
+  FTH_LOG_ECC = 1,
+  FTH_LOG_WDOG = 2,
+  FTH_LOG_AXI = 3,
+  FTH_LOG_LLR = 4,
+  FTH_LOG_STATUS = 5
+};
+
+#define FTH_LOG_KIND(d0)         ((d0) & 0xFu)
+#define FTH_LOG_ENGINE(d0)       (((d0) >> 4) & 0x3u)
+#define FTH_LOG_HYP(d0)          (((d0) >> 6) & 0x3Fu)
+#define FTH_LOG_SLOT(d0)         (((d0) >> 12) & 0x1u)
+#define FTH_LOG_SEQ(d0)          (((d0) >> 16) & 0xFFFFu)
 
 #endif /* FTH_REGS_H */
