@@ -597,7 +597,9 @@ CAND_COUNT, has its beats dropped and one LLR error logged. Its hypotheses resol
 one batch drops the repeat's beats and logs an LLR error, and the first copy
 decides the candidate's outcome, malformed or not. A change of candidate
 index without TLAST ends the earlier candidate as malformed. CNT_LLR_DROP
-counts every beat that is not stored. CNT_LLR_ERR counts every candidate
+counts every beat that is not stored, which is every beat of a logged
+candidate. The beats of a candidate whose ingest ends without its TLAST were
+stored and are not counted, and that candidate is not logged. CNT_LLR_ERR counts every candidate
 that is logged and every candidate that the end of ingest reports in error.
 Reports of a batch stop when the search unit closes its bank (abort,
 deadline or completion), so a candidate not yet reported by then is not
