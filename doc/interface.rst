@@ -273,8 +273,7 @@ uncorrectable error (a double error of a SECDED memory or a parity error of a
 flop array), and the CNT_UNC registers split the same events by memory.
 They count reads, not words. An engine load reads each LLR bank word it needs
 for itself, and at N = 128 and 256 it reads some words twice, so one bad word
-adds to CNT_UNC_LLR once for every read of it by every load. ERRLOG_DATA
-reads 0 while the log is empty.
+adds to CNT_UNC_LLR once for every read of it by every load.
 
 The thresholds reset to 4095, which is also the shipped value of every
 level. No metric exceeds it, so every CRC pass is reported and the
@@ -287,9 +286,9 @@ study gives the metrics of correct decodes that it would reject.
 A ring of ``2^SIZE`` entries has indices 0 to ``2^SIZE - 1``. A SIZE above 8
 acts as 8. Software must program SIZE 1 to 8. A SIZE of 0 gives a ring whose
 only index is 0, so a descriptor ring of that size never holds work and a
-status ring of that size is always full, and its jobs never post. Ring indices and phases are cleared
-only by reset, and writes to BASE, SIZE or the software index leave them
-alone. A ring starts at the address whose bits 39:32 are BASE_HI and bits
+status ring of that size is always full, and its jobs never post. Ring
+indices and phases are cleared only by reset, and writes to BASE, SIZE or
+the software index leave them alone. A ring starts at the address whose bits 39:32 are BASE_HI and bits
 31:4 are BASE_LO, with bits 3:0 zero. Descriptor ``i`` is read from
 ``BASE + 64 i`` on the search ring and ``BASE + 32 i`` on the encode ring.
 
@@ -515,8 +514,9 @@ Error log entry
 ~~~~~~~~~~~~~~~
 
 The error log is a FIFO of 16 entries. ERRLOG_DATA0 to ERRLOG_DATA4 show
-the head entry, and a write to ERRLOG_POP with bit 0 set drops it. A pop of
-an empty log has no effect. One entry enters per cycle, and a failed status
+the head entry, and a write to ERRLOG_POP with bit 0 set drops it.
+ERRLOG_DATA reads 0 while the log is empty, and a pop of an empty log has no
+effect. One entry enters per cycle, and a failed status
 goes ahead of the other kinds. A pop frees its place in the cycle of the
 write, so an entry that arrives in that cycle is kept.
 
