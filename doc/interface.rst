@@ -286,11 +286,12 @@ study gives the metrics of correct decodes that it would reject.
 A ring of ``2^SIZE`` entries has indices 0 to ``2^SIZE - 1``. A SIZE above 8
 acts as 8. Software must program SIZE 1 to 8. A SIZE of 0 gives a ring whose
 only index is 0, so a descriptor ring of that size never holds work and a
-status ring of that size is always full, and its jobs never post. Ring
-indices and phases are cleared only by reset, and writes to BASE, SIZE or
-the software index leave them alone. A ring starts at the address whose bits 39:32 are BASE_HI and bits
-31:4 are BASE_LO, with bits 3:0 zero. Descriptor ``i`` is read from
-``BASE + 64 i`` on the search ring and ``BASE + 32 i`` on the encode ring.
+status ring of that size is always full, and its jobs never post. Ring indices
+and phases are cleared only by reset, and writes to BASE, SIZE or the software
+index leave them alone. A ring starts at the address whose bits 39:32 are
+BASE_HI and bits 31:4 are BASE_LO, with bits 3:0 zero. Descriptor ``i`` is
+read from ``BASE + 64 i`` on the search ring and ``BASE + 32 i`` on the encode
+ring.
 
 A descriptor ring holds work while PROD differs from CONS. A status ring is
 full when ``(SSR_PROD + 1) mod 2^SIZE`` equals SSR_CONS. Only the low SIZE
@@ -547,14 +548,14 @@ Search batches
 ~~~~~~~~~~~~~~
 
 Software writes descriptors, advances SDR_PROD and streams the candidates'
-LLRs. A batch is accepted when it takes one of the two batch slots (the
-lower one when both are free), and its DEADLINE and the status cycle count
-run from that cycle. The block fetches each descriptor and its candidate table, validates the
-batch, binds it to a free LLR bank and expands its hypotheses. A hypothesis
-runs when its candidate's LLRs have ended with TLAST and its program is
-compiled. Decoding follows the arithmetic in ``design.rst``. Each hypothesis's
-record is written when it resolves, the summary when every hypothesis has
-resolved, and then the status. Two batches can be open at once.
+LLRs. A batch is accepted when it takes one of the two batch slots (the lower
+one when both are free), and its DEADLINE and the status cycle count run from
+that cycle. The block fetches each descriptor and its candidate table,
+validates the batch, binds it to a free LLR bank and expands its hypotheses. A
+hypothesis runs when its candidate's LLRs have ended with TLAST and its
+program is compiled. Decoding follows the arithmetic in ``design.rst``. Each
+hypothesis's record is written when it resolves, the summary when every
+hypothesis has resolved, and then the status. Two batches can be open at once.
 
 With CAND_ET set, once a hypothesis of a candidate is detected, its
 hypotheses that have not been dispatched by the cycle in which the search
@@ -567,11 +568,11 @@ are decoded and keep their own outcome.
 
 SRCH_ABORT applies to open batches only, those accepted whose status has not
 been written, and has no effect when none is open. Descriptors already read
-ahead run as new batches. At the deadline, or on SRCH_ABORT, hypotheses that have not been dispatched
-resolve as HYP_ABORTED, running frames are flushed within 64 cycles, the
-records and summary are written, and the status carries JOB_DEADLINE or
-JOB_ABORTED. A result that the search unit takes before its flush stands,
-even if its record is written after the flush.
+ahead run as new batches. At the deadline, or on SRCH_ABORT, hypotheses that
+have not been dispatched resolve as HYP_ABORTED, running frames are flushed
+within 64 cycles, the records and summary are written, and the status carries
+JOB_DEADLINE or JOB_ABORTED. A result that the search unit takes before its
+flush stands, even if its record is written after the flush.
 
 LLR ingest
 ~~~~~~~~~~
@@ -592,21 +593,22 @@ taken modulo 2^16 and read as signed:
 A held beat is never dropped. The port has a two-beat input register, so up
 to two beats of a batch that must wait are accepted before TREADY falls.
 
-A candidate whose beat count or last TKEEP does not match its E, that has
-a lane not kept in a beat before its last, or whose index is at or above
-CAND_COUNT, has its beats dropped and one LLR error logged. Its hypotheses resolve as HYP_LLR_ERROR. A repeated candidate index in
-one batch drops the repeat's beats and logs an LLR error, and the first copy
-decides the candidate's outcome, malformed or not. A change of candidate
-index without TLAST ends the earlier candidate as malformed. CNT_LLR_DROP
-counts every beat that is not stored, which is every beat of a logged
-candidate. The beats of a candidate whose ingest ends without its TLAST were
-stored and are not counted, and that candidate is not logged. CNT_LLR_ERR counts every candidate
-that is logged and every candidate that the end of ingest reports in error.
-Reports of a batch stop when the search unit closes its bank (abort,
-deadline or completion), so a candidate not yet reported by then is not
-counted and its hypotheses resolve as HYP_ABORTED. A candidate reported in
-the few cycles between an abort and the close is counted, while its
-hypotheses resolve as HYP_ABORTED.
+A candidate whose beat count or last TKEEP does not match its E, that has a
+lane not kept in a beat before its last, or whose index is at or above
+CAND_COUNT, has its beats dropped and one LLR error logged. Its hypotheses
+resolve as HYP_LLR_ERROR. A repeated candidate index in one batch drops the
+repeat's beats and logs an LLR error, and the first copy decides the
+candidate's outcome, malformed or not. A change of candidate index without
+TLAST ends the earlier candidate as malformed. CNT_LLR_DROP counts every beat
+that is not stored, which is every beat of a logged candidate. The beats of a
+candidate whose ingest ends without its TLAST were stored and are not counted,
+and that candidate is not logged. CNT_LLR_ERR counts every candidate that is
+logged and every candidate that the end of ingest reports in error. Reports of
+a batch stop when the search unit closes its bank (abort, deadline or
+completion), so a candidate not yet reported by then is not counted and its
+hypotheses resolve as HYP_ABORTED. A candidate reported in the few cycles
+between an abort and the close is counted, while its hypotheses resolve as
+HYP_ABORTED.
 
 Ingest sustains one beat per cycle while engines load, at every aggregation
 level and in any order of levels within a batch. The first beat of the next
