@@ -615,6 +615,12 @@ level and in any order of levels within a batch. The first beat of the next
 batch follows the last beat of a batch without a gap when the next batch is
 already bound.
 
+A batch of 64 hypotheses of A = 140 at AL 8 or 16 (N = 512, K = 164) whose
+decodes do not stop early writes its last record within 16,000 cycles of
+its last LLR beat, with four engines enabled. One such hypothesis takes at
+most 900 cycles from dispatch to result on an idle engine, which the ports
+do not show.
+
 Encode jobs
 ~~~~~~~~~~~
 
