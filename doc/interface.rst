@@ -334,7 +334,9 @@ Memory formats
 Memory is little-endian. Bit ``b`` of a 128-bit beat is bit ``b mod 8`` of
 byte ``b / 8``. Every structure is 16-byte aligned. Fields below give bit
 ranges within their beat. Bits that the tables leave out are reserved. The
-block writes them as zero and ignores them when it reads.
+block writes them as zero and ignores them when it reads. It reads only
+descriptors, candidate tables and payloads, and writes only result records,
+summaries and status entries.
 
 Search batch descriptor
 ~~~~~~~~~~~~~~~~~~~~~~~
