@@ -163,7 +163,7 @@ struct fth_encode_desc {
   uint8_t reserved2[16];
 };
 
-/* STATUS ENTRY, 16 bytes */
+/* STATUS ENTRY, 16 bytes, cycle count in word 2 */
 #define FTH_STATUS_BYTES         16u
 #define FTH_STATUS_INDEX(w0)     ((w0) & 0xFFu)
 #define FTH_STATUS_PHASE(w0)     (((w0) >> 8) & 0x1u)
@@ -173,7 +173,6 @@ struct fth_encode_desc {
 #define FTH_STATUS_ERRORS(w0)    (((w0) >> 24) & 0x7Fu)
 #define FTH_STATUS_SEQ(w1)       ((w1) & 0xFFFFu)
 #define FTH_STATUS_TAG(w1)       ((w1) & 0xFFu)
-#define FTH_STATUS_CYCLES(w2)    (w2)
 #define FTH_JOB_SEARCH           0u
 #define FTH_JOB_ENCODE           1u
 
