@@ -705,8 +705,10 @@ Errors
 Within 2,000 cycles of an uncorrectable memory error, a watchdog expiry or an
 AXI error, the failed work's error is posted: the job's status for a failed
 job, and the hypothesis's record, an error log entry and the interrupt for a
-failed hypothesis, whose batch runs on. The next job and hypothesis are
-correct without a reset.
+failed hypothesis, whose batch runs on. A status that waits for space in a
+full status ring, or behind a held failed status, is posted within 2,000
+cycles of the first cycle in which it could be written. The next job and
+hypothesis are correct without a reset.
 
 - An AXI error on a descriptor, candidate table or payload read fails that
   job, with the abort treatment for a batch (JOB_AXI_ERROR). A batch whose
