@@ -705,10 +705,10 @@ Errors
 Within 2,000 cycles of an uncorrectable memory error, a watchdog expiry or an
 AXI error, the failed work's error is posted: the job's status for a failed
 job, and the hypothesis's record, an error log entry and the interrupt for a
-failed hypothesis, whose batch runs on. A status that waits for space in a
-full status ring, or behind a held failed status, is posted within 2,000
-cycles of the first cycle in which it could be written. The next job and
-hypothesis are correct without a reset.
+failed hypothesis, whose batch runs on. For a status that must wait for
+space in a full status ring, or behind a held failed status, the 2,000
+cycles run from the first cycle with space and no held status. The next job
+and hypothesis are correct without a reset.
 
 - An AXI error on a descriptor, candidate table or payload read fails that
   job, with the abort treatment for a batch (JOB_AXI_ERROR). A batch whose
