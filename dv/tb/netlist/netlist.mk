@@ -85,3 +85,91 @@ netlist-rtl: netlist-trace $(NET_BUILD)/tb_net_reset_rtl $(NET_BUILD)/tb_net_rep
 	grep -qx "tb_net_reset: PASS" $(NET_BUILD)/rtl_reset.log && grep -qx "tb_net_replay: PASS" $(NET_BUILD)/rtl_replay.log \
 		|| { echo "netlist-rtl: FAILED"; exit 1; }; \
 	echo "netlist-rtl: passed"
+
+# TWO-STATE REPLAY (outside CI)
+# netlist-random replays the same trace on the netlist in Verilator, with
+# every flop and macro word drawn at random, once per seed. Yosys turns the
+# functions of the ASAP7 Liberty cells into Verilog models of two states.
+# The ICG cells have no function there and are left out, so a netlist that
+# uses one fails to build. netlist-cells checks those models against the
+# PDK's on the fth_crc_buf netlist (make synth DESIGN=fth_crc_buf), bit by
+# bit wherever the Icarus run of the PDK models is known.
+NET_SEEDS ?= 4
+NET_RANDOM_LIMIT ?= 60m
+NET_LIBERTY = $(foreach group,AO INVBUF OA SIMPLE,$(firstword $(wildcard \
+	$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group)_RVT_SS_nldm_2*.lib.gz))) \
+	$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_2*.lib)
+NET_CELL_MODELS := $(NET_BUILD)/asap7_cells.v
+NET_CELLS_NETLIST ?= $(BUILD)/synth/fth_crc_buf/results/asap7/fth_crc_buf/base/1_2_yosys.v
+NET_RANDOM_FLAGS = --binary --timing -O1 -j 2 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique --output-split 20000 \
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" +incdir+dv/tb/netlist
+
+.PHONY: netlist-random netlist-cells FORCE
+
+$(NET_CELL_MODELS):
+	@mkdir -p $(NET_BUILD)/liberty
+	@test $(words $(NET_LIBERTY)) -eq 5 || { echo "netlist-random: FAILED, ASAP7 Liberty files missing in $(FLOW_HOME)"; exit 1; }
+	for lib in $(NET_LIBERTY); do gunzip -cf $$lib > $(NET_BUILD)/liberty/$$(basename $$lib .gz); done
+	$(YOSYS) -q -l $(NET_BUILD)/asap7_cells.log -p "read_liberty -ignore_miss_func \
+		$(addprefix $(NET_BUILD)/liberty/,$(notdir $(NET_LIBERTY:.gz=))); opt_clean -purge; \
+		write_verilog -noattr $@.tmp" > /dev/null || { echo "netlist-random: FAILED to convert the Liberty cells"; exit 1; }
+	@mv $@.tmp $@
+
+# The netlist path is kept in a file, so that pointing NETLIST elsewhere
+# rebuilds the bench even when the other netlist is older.
+$(NET_BUILD)/random_netlist.txt: FORCE
+	@mkdir -p $(NET_BUILD)
+	@echo "$(abspath $(NETLIST))" | cmp -s - $@ || echo "$(abspath $(NETLIST))" > $@
+
+$(NET_BUILD)/tb_net_replay_random: dv/tb/netlist/tb_net_replay.sv dv/tb/netlist/tb_net_ports.svh \
+		dv/tb/netlist/tb_net_dut.svh $(NET_CELL_MODELS) $(NET_BUILD)/random_netlist.txt $(wildcard $(NETLIST))
+	@test -f $(NETLIST) || { echo "netlist-random: FAILED, no netlist $(NETLIST) (make synth DESIGN=$(NET_UNIT))"; exit 1; }
+	@start=$$(date +%s); \
+	/usr/bin/time -f "netlist-random: bench built in %e s, %M kB peak" -o $(NET_BUILD)/random_build.time \
+		$(VERILATOR) $(NET_RANDOM_FLAGS) rtl/pkg/fth_pkg.sv dv/tb/netlist/tb_net_replay.sv $(NET_CELL_MODELS) \
+		$(NETLIST) $(NET_MACROS) --top-module tb_net_replay --Mdir $(NET_BUILD)/random_obj \
+		-o ../tb_net_replay_random > $(NET_BUILD)/random_build.log 2>&1 || { echo "netlist-random: FAILED to build"; \
+		grep "%Error" $(NET_BUILD)/random_build.log | head -n 20; tail -n 5 $(NET_BUILD)/random_build.log; exit 1; }; \
+	cat $(NET_BUILD)/random_build.time
+
+netlist-random: netlist-trace $(NET_BUILD)/tb_net_replay_random
+	@failed=0; \
+	for seed in $$(seq 1 $(NET_SEEDS)); do \
+	  log=$(NET_BUILD)/random_$$seed.log; \
+	  start=$$(date +%s); \
+	  timeout $(NET_RANDOM_LIMIT) $(NET_BUILD)/tb_net_replay_random +NET_TRACE=$(NET_BUILD)/trace.txt \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	  grep "^tb_net_replay" $$log | head -n 20; \
+	  if grep -qx "tb_net_replay: PASS" $$log; then \
+	    echo "netlist-random: seed $$seed passed in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    echo "netlist-random: seed $$seed FAILED (log $$log)"; failed=1; \
+	  fi; \
+	done; \
+	test $$failed -eq 0 || { echo "netlist-random: FAILED"; exit 1; }; \
+	echo "netlist-random: passed, $(NET_SEEDS) seeds"
+
+netlist-cells: $(NET_CELL_MODELS)
+	@test -f $(NET_CELLS_NETLIST) || { echo "netlist-cells: FAILED, no netlist $(NET_CELLS_NETLIST) (make synth DESIGN=fth_crc_buf)"; exit 1; }
+	@test -n "$(NET_CELLS)" || { echo "netlist-cells: FAILED, no ASAP7 cell models in $(FLOW_HOME)"; exit 1; }
+	$(IVERILOG) -g2012 -o $(NET_BUILD)/cells.vvp -s tb_net_cells dv/tb/netlist/tb_net_cells.sv \
+		$(NET_CELLS_NETLIST) $(NET_CELLS) > $(NET_BUILD)/cells_icarus_build.log 2>&1 || \
+		{ echo "netlist-cells: FAILED to build in Icarus"; tail -n 20 $(NET_BUILD)/cells_icarus_build.log; exit 1; }
+	$(VVP) -n $(NET_BUILD)/cells.vvp +NET_RECORD +NET_CELLS_FILE=$(NET_BUILD)/cells.txt > $(NET_BUILD)/cells_icarus.log 2>&1
+	@grep -q "^tb_net_cells: .* recorded" $(NET_BUILD)/cells_icarus.log || { echo "netlist-cells: FAILED in Icarus"; \
+		tail -n 20 $(NET_BUILD)/cells_icarus.log; exit 1; }
+	$(VERILATOR) $(NET_RANDOM_FLAGS) dv/tb/netlist/tb_net_cells.sv $(NET_CELL_MODELS) $(NET_CELLS_NETLIST) \
+		--top-module tb_net_cells --Mdir $(NET_BUILD)/cells_obj -o ../tb_net_cells \
+		> $(NET_BUILD)/cells_build.log 2>&1 || { echo "netlist-cells: FAILED to build in Verilator"; \
+		grep "%Error" $(NET_BUILD)/cells_build.log | head -n 20; exit 1; }
+	@failed=0; \
+	for seed in $$(seq 1 $(NET_SEEDS)); do \
+	  log=$(NET_BUILD)/cells_$$seed.log; \
+	  $(NET_BUILD)/tb_net_cells +NET_CELLS_FILE=$(NET_BUILD)/cells.txt +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed > $$log 2>&1; \
+	  grep "^tb_net_cells" $$log | head -n 20; \
+	  grep -qx "tb_net_cells: PASS" $$log || failed=1; \
+	done; \
+	test $$failed -eq 0 || { echo "netlist-cells: FAILED"; exit 1; }; \
+	echo "netlist-cells: passed, $(NET_SEEDS) seeds"
