@@ -101,9 +101,15 @@ NET_LIBERTY = $(foreach group,AO INVBUF OA SIMPLE,$(firstword $(wildcard \
 	$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_2*.lib)
 NET_CELL_MODELS := $(NET_BUILD)/asap7_cells.v
 NET_CELLS_NETLIST ?= $(BUILD)/synth/fth_crc_buf/results/asap7/fth_crc_buf/base/1_2_yosys.v
-NET_RANDOM_FLAGS = --binary --timing -O1 -j 2 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+# NET_HIER_BLOCKS names netlist modules that Verilator builds apart
+# (--hierarchical), which bounds its memory by the largest block instead of
+# the whole netlist.
+NET_HIER_BLOCKS ?=
+NET_HIER_CONFIG := $(NET_BUILD)/hier_blocks.vlt
+NET_RANDOM_FLAGS = --cc --exe --main --build --timing -O1 -j 2 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique --output-split 20000 \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" +incdir+dv/tb/netlist
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" +incdir+dv/tb/netlist \
+	$(if $(strip $(NET_HIER_BLOCKS)),--hierarchical $(NET_HIER_CONFIG))
 
 .PHONY: netlist-random netlist-cells FORCE
 
@@ -116,17 +122,23 @@ $(NET_CELL_MODELS):
 		write_verilog -noattr $@.tmp" > /dev/null || { echo "netlist-random: FAILED to convert the Liberty cells"; exit 1; }
 	@mv $@.tmp $@
 
-# The netlist path is kept in a file, so that pointing NETLIST elsewhere
-# rebuilds the bench even when the other netlist is older.
+# The netlist path and the block list are kept in files, so that a change of
+# either rebuilds the bench even when the other netlist is older.
 $(NET_BUILD)/random_netlist.txt: FORCE
 	@mkdir -p $(NET_BUILD)
-	@echo "$(abspath $(NETLIST))" | cmp -s - $@ || echo "$(abspath $(NETLIST))" > $@
+	@echo "$(abspath $(NETLIST)) $(NET_HIER_BLOCKS)" > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+$(NET_HIER_CONFIG): FORCE
+	@mkdir -p $(NET_BUILD)
+	@{ echo '`verilator_config'; for block in $(NET_HIER_BLOCKS); do echo "hier_block -module \"$$block\""; done; } > $@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
 $(NET_BUILD)/tb_net_replay_random: dv/tb/netlist/tb_net_replay.sv dv/tb/netlist/tb_net_ports.svh \
-		dv/tb/netlist/tb_net_dut.svh $(NET_CELL_MODELS) $(NET_BUILD)/random_netlist.txt $(wildcard $(NETLIST))
+		dv/tb/netlist/tb_net_dut.svh $(NET_CELL_MODELS) $(NET_BUILD)/random_netlist.txt $(NET_HIER_CONFIG) \
+		$(wildcard $(NETLIST))
 	@test -f $(NETLIST) || { echo "netlist-random: FAILED, no netlist $(NETLIST) (make synth DESIGN=$(NET_UNIT))"; exit 1; }
-	@start=$$(date +%s); \
-	/usr/bin/time -f "netlist-random: bench built in %e s, %M kB peak" -o $(NET_BUILD)/random_build.time \
+	@/usr/bin/time -f "netlist-random: bench built in %e s, %M kB peak" -o $(NET_BUILD)/random_build.time \
 		$(VERILATOR) $(NET_RANDOM_FLAGS) rtl/pkg/fth_pkg.sv dv/tb/netlist/tb_net_replay.sv $(NET_CELL_MODELS) \
 		$(NETLIST) $(NET_MACROS) --top-module tb_net_replay --Mdir $(NET_BUILD)/random_obj \
 		-o ../tb_net_replay_random > $(NET_BUILD)/random_build.log 2>&1 || { echo "netlist-random: FAILED to build"; \
@@ -140,8 +152,11 @@ netlist-random: netlist-trace $(NET_BUILD)/tb_net_replay_random
 	  start=$$(date +%s); \
 	  timeout $(NET_RANDOM_LIMIT) $(NET_BUILD)/tb_net_replay_random +NET_TRACE=$(NET_BUILD)/trace.txt \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; \
+	  status=$$?; \
 	  grep "^tb_net_replay" $$log | head -n 20; \
-	  if grep -qx "tb_net_replay: PASS" $$log; then \
+	  if [ $$status -eq 124 ]; then \
+	    echo "netlist-random: seed $$seed FAILED, stopped after $(NET_RANDOM_LIMIT) (log $$log)"; failed=1; \
+	  elif grep -qx "tb_net_replay: PASS" $$log; then \
 	    echo "netlist-random: seed $$seed passed in $$(( $$(date +%s) - start )) s"; \
 	  else \
 	    echo "netlist-random: seed $$seed FAILED (log $$log)"; failed=1; \
@@ -150,7 +165,7 @@ netlist-random: netlist-trace $(NET_BUILD)/tb_net_replay_random
 	test $$failed -eq 0 || { echo "netlist-random: FAILED"; exit 1; }; \
 	echo "netlist-random: passed, $(NET_SEEDS) seeds"
 
-netlist-cells: $(NET_CELL_MODELS)
+netlist-cells: $(NET_CELL_MODELS) $(NET_HIER_CONFIG)
 	@test -f $(NET_CELLS_NETLIST) || { echo "netlist-cells: FAILED, no netlist $(NET_CELLS_NETLIST) (make synth DESIGN=fth_crc_buf)"; exit 1; }
 	@test -n "$(NET_CELLS)" || { echo "netlist-cells: FAILED, no ASAP7 cell models in $(FLOW_HOME)"; exit 1; }
 	$(IVERILOG) -g2012 -o $(NET_BUILD)/cells.vvp -s tb_net_cells dv/tb/netlist/tb_net_cells.sv \
