@@ -1409,6 +1409,70 @@ from. Verilator has two states, so it does not check X there.
 without the timing step, which needs about 12 GB for fth_top and gives no
 figure these tests use.
 
+Two-state replay
+~~~~~~~~~~~~~~~~
+
+An X in the four-state replay can be a real dependence on power-up state or
+pessimism of the mapped logic, such as an XOR of a known select with old
+contents. ``make netlist-random`` tells the two apart. It replays the same
+trace on the same netlist in Verilator, which has two states, with every
+flop of the netlist and every word of the macro models drawn at random, once
+for each of ``NET_SEEDS`` seeds (4 by default, ``+verilator+seed+1`` and
+on). The comparison is that of ``make netlist-test``, so every handshake
+output must equal the RTL's in every cycle. A seed passes on the PASS line
+of the bench. It fails on a mismatch, on a bench that does not build or
+does not finish, and after ``NET_RANDOM_LIMIT`` (60 minutes). If every seed
+passes, the X of the four-state replay does not change the outputs for these
+draws and is taken as pessimism. A failing seed is a real dependence, and
+its log names the first cycles that differ.
+
+Unlike the power-up sweep of the RTL, every flop of an array is drawn on
+its own here, because each is a cell of its own.
+
+Verilator reads the netlist unchanged. Yosys writes a Verilog model of each
+ASAP7 cell from the function in its Liberty file (the SS libraries of the
+flow, flops and latches included), and the macros are the project's models
+of ``rtl/mem/sim``. The clock-gate cells (ICG) have no function in the
+Liberty files and are left out, so a netlist that used one would not
+build. The flow's dont-use list excludes them. ``NETLIST`` can name a netlist of
+another build folder, and ``NET_HIER_BLOCKS`` names netlist modules that
+Verilator builds on their own (``--hierarchical``), to bound its memory.
+
+``make netlist-cells`` checks these cell models against the PDK's. It runs
+the netlist of ``make synth DESIGN=fth_crc_buf`` for 5,000 cycles of fixed
+pseudo-random inputs, once in Icarus with the PDK's cell models, starting
+from X, and once in Verilator with ours for each seed. Every output bit
+that Icarus has at 0 or 1 must be equal. The check covers only the 48 cell
+types of that netlist, whose only flop is DFFHQx4 (as in the fth_pe_leaf
+and fth_rm_fbuf netlists). ``make netlist-random`` lists the cell types of
+its netlist that the check has not compared.
+
+===================  =========================================================
+run                  result
+===================  =========================================================
+netlist-cells        passed: 4,182,279 known output bits of 4,195,000 compared
+                     per seed with no difference, 4 seeds, 105 s in all
+netlist-cells with   passed with the same figures
+fth_crc_buf as a
+hierarchical block
+netlist-cells with   FAILED as it should: 11,052,022 of 16,767,279 known bits
+one AND of the AO21  differ (20,000 cycles)
+model made an OR
+netlist-random       not run, for lack of a netlist of today's RTL
+===================  =========================================================
+
+The build grows faster than the netlist. Verilator took 26 s and 407 MB on
+the fth_crc_buf netlist (18,000 cells) and 112 s and 1.15 GB on that of
+fth_pe_leaf (58,000 cells), and the C++ compile of the latter at ``-O0``
+with two jobs took 44 s and 0.5 GB. Flattening in Yosys first cut the
+Verilator figures to 71 s and 0.8 GB, but Yosys needed 31 s and 0.97 GB for
+it, so the flow keeps the hierarchy. At about 19 kB a cell the whole
+``fth_top_e1`` netlist (1.2 million cells) would need over 20 GB in one
+piece, so it must be built with its engine modules as hierarchical blocks.
+Its largest block is then the flattened fth_top shell, about 450,000 cells
+and 9 GB by the same figure. These are estimates from two points, not
+measurements.
+
 Results
 ~~~~~~~
 

@@ -145,7 +145,16 @@ $(NET_BUILD)/tb_net_replay_random: dv/tb/netlist/tb_net_replay.sv dv/tb/netlist/
 		grep "%Error" $(NET_BUILD)/random_build.log | head -n 20; tail -n 5 $(NET_BUILD)/random_build.log; exit 1; }; \
 	cat $(NET_BUILD)/random_build.time
 
+# Cell types that netlist-cells has not compared, listed for the log
+NET_CELL_TYPES = grep -ho "^ *[A-Za-z0-9_]*_ASAP7_75t_[RLS]L* " $(1) | sort -u
+
 netlist-random: netlist-trace $(NET_BUILD)/tb_net_replay_random
+	@if [ -f $(NET_CELLS_NETLIST) ]; then \
+	  unchecked=$$(comm -23 <($(call NET_CELL_TYPES,$(NETLIST))) <($(call NET_CELL_TYPES,$(NET_CELLS_NETLIST))) | tr -s ' \n' ' '); \
+	  echo "netlist-random: cell types not compared by netlist-cells:$${unchecked:- none}"; \
+	else \
+	  echo "netlist-random: no netlist $(NET_CELLS_NETLIST), so no cell type is compared by netlist-cells"; \
+	fi
 	@failed=0; \
 	for seed in $$(seq 1 $(NET_SEEDS)); do \
 	  log=$(NET_BUILD)/random_$$seed.log; \

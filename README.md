@@ -178,6 +178,8 @@ today's RTL. Its results:
 | `make netlist-reset` | netlist from X, control outputs known every cycle after reset release, through the scrub and 1,000 cycles beyond | passed on the last netlist: every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release (1,435 s in Icarus, 12 GB for the compile) |
 | `make netlist-test` | netlist replays `net_smoke`, outputs equal the RTL's every cycle | FAILED on the last netlist as on the one before: every compared output equals the RTL's up to cycle 2,526, including the coded-bit frame and the first AXI write, but AWVALID is X from cycle 2,527 and WVALID from 2,528 where the RTL has 0, 2,752 mismatches in 3,889 compared cycles (1,937 s in Icarus, 12 GB for the compile) |
 | `make netlist-rtl` | both benches on the one-engine RTL in Verilator | passed on the RTL before the engine's head registers and the registered APB read: scrub done 2,053 cycles after release, 3,889 of 3,891 trace cycles compared with no difference |
+| `make netlist-random` | netlist replays `net_smoke` in Verilator from random flop and macro values, outputs equal the RTL's every cycle, for each of 4 seeds | not run: no netlist of today's RTL yet |
+| `make netlist-cells` | the Liberty cell models of netlist-random against the PDK's, on the fth_crc_buf netlist | passed: every output bit known in Icarus equal in Verilator, 4 seeds |
 
 ## Known issues
 
