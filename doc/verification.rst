@@ -1458,8 +1458,19 @@ hierarchical block
 netlist-cells with   FAILED as it should: 11,052,022 of 16,767,279 known bits
 one AND of the AO21  differ (20,000 cycles)
 model made an OR
+replay bench on the  passed on seeds 1 to 4: 3,889 of 3,891 trace cycles
+one-engine RTL with  compared with no mismatch, 7 to 10 s a seed
+the flags of
+netlist-random
 netlist-random       not run, for lack of a netlist of today's RTL
 ===================  =========================================================
+
+The RTL run was a build by hand of ``tb_net_replay.sv`` with
+``-DNET_RTL=1``, the RTL file lists and the flags of netlist-random, on the
+trace that ``make netlist-trace`` recorded from today's RTL (tb_top passed,
+3,891 cycles). It shows that the bench, the trace and the seed loop work in
+two states from random flop values, and that the RTL itself does not depend
+on them in these four draws.
 
 The build grows faster than the netlist. Verilator took 26 s and 407 MB on
 the fth_crc_buf netlist (18,000 cells) and 112 s and 1.15 GB on that of
