@@ -116,9 +116,15 @@ module fth_crc_buf
   end
 
   // Plain always so that the simulation backdoor below may also write the
-  // entries.
+  // entries. The entries are cleared at reset, although only entries below
+  // the count are read, because the mapped write keeps an unknown old value
+  // in a gate-level run from X.
   always @(posedge i_clk) begin
-    for (int k = 0; k < DEPTH; k++) entry_r[k] <= entry_nxt[k];
+    if (!i_rst_n) begin
+      for (int k = 0; k < DEPTH; k++) entry_r[k] <= '0;
+    end else begin
+      for (int k = 0; k < DEPTH; k++) entry_r[k] <= entry_nxt[k];
+    end
   end
 
   // HEAD

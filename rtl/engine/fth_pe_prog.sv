@@ -82,6 +82,7 @@ module fth_pe_prog
   logic [LANE_W-1:0] crc_count;
   logic [QUEUE_CNT_W-1:0] queue_count_r;
   logic room;
+  logic word_live;  // head word parsed and not in error
 
   always_comb begin
     logic ended;
@@ -116,10 +117,14 @@ module fth_pe_prog
 
   assign room = (32'(queue_count_r) + 32'(instr_count) <= QUEUE_DEPTH) &
       ((crc_count == '0) | i_crc_ready);
-  assign word_pop = word_valid & parsing_r & ~error_r & room;
-  assign o_crc_want = word_valid & parsing_r & ~error_r & (crc_count != '0);
+  assign word_live = word_valid & parsing_r & ~error_r;
+  assign word_pop = word_live & room;
+  assign o_crc_want = word_live & (crc_count != '0);
 
   // CRC LANES
+  // A lane carries its entry only while the head word is live. fth_pe passes
+  // the lanes of the frame it names even when that frame sends nothing, and
+  // the head of an idle frame must not reach the CRC buffers as data.
   always_comb begin
     int unsigned lane;
     lane        = 0;
@@ -128,7 +133,7 @@ module fth_pe_prog
     for (int e = 0; e < PROG_WORD_ENTRIES; e++) begin
       if (is_crc[e]) begin
         o_crc_valid[lane] = word_pop;
-        o_crc_entry[lane] = fth_crc_entry_t'(entry[e]);
+        o_crc_entry[lane] = word_live ? fth_crc_entry_t'(entry[e]) : '0;
         lane++;
       end
     end
@@ -145,7 +150,7 @@ module fth_pe_prog
     o_header_syndrome = '0;
     for (int e = 0; e < PROG_WORD_ENTRIES; e++) begin
       if (is_header[e]) begin
-        o_header_valid    = word_valid & parsing_r & ~error_r & ~header_sent_r;
+        o_header_valid    = word_live & ~header_sent_r;
         o_header_syndrome = entry[e][DCI_CRC_LEN-1:0];
       end
     end
