@@ -196,7 +196,7 @@ offset   name             type  reset       fields
 0x004    VERSION          RO    0x00010000  major 31:16, minor 15:0
 0x008    CTRL             RW    0           0 SRCH_EN, 1 ENC_EN
 0x00C    CMD              WO    0           0 SRCH_ABORT, 1 ENC_ABORT
-0x010    STATUS           RO    0           0 SCRUB_BUSY, 1 SRCH_IDLE,
+0x010    STATUS           RO    0x7         0 SCRUB_BUSY, 1 SRCH_IDLE,
                                             2 ENC_IDLE, 5:4 open batches
 0x014    ENGINE_EN        RW    0xF         3:0 engine enables
 0x018    ENGINE_STATE     RO    0           3:0 busy, 11:8 quarantined
@@ -306,6 +306,16 @@ not be changed while the ring's enable is set.
 The watchdog limit of a frame is ``WDOG_BASE + WDOG_SCALE * N`` cycles from
 dispatch, at least twice the worst legal decode at the reset values. A limit
 below 2 acts as 2.
+
+SRCH_IDLE reads 1 while the search unit holds no batch: both batch slots are
+free, no descriptor is being checked or waits for a slot, and no status
+waits to be handed to the status writer. ENC_IDLE reads 1 while
+neither the encoder nor the rate matcher holds a job. Neither bit covers the
+AXI manager, so both can read 1 while a descriptor, candidate table or
+payload read is in flight, or while a status is being written to its ring.
+STATUS reads 0x7 from the first cycle after reset and 0x6 once the scrub has
+ended. ENC_IDLE is held at 0 while ``i_rst_n`` is low, so a STATUS read
+whose setup phase falls in a reset of two or more edges returns 0x3.
 
 An engine shows busy in ENGINE_STATE while either of its two frames holds a
 hypothesis. Clearing an ENGINE_EN bit stops new dispatches to that engine,
@@ -659,8 +669,7 @@ after the abort (a beat held under backpressure does not change) is its last,
 with TLAST, the abort flag and the valid-bit count of the coded bits that it
 carries, and the job gets JOB_ABORTED. Descriptors already read ahead are not
 affected and run as new jobs. A descriptor already read when ENC_EN is
-cleared runs to its status, its payload read included, and ENC_IDLE reads 1
-once no encode job is held in the block, whatever the ring still holds.
+cleared runs to its status, its payload read included.
 
 Statuses and ordering
 ~~~~~~~~~~~~~~~~~~~~~

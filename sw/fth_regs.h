@@ -100,6 +100,7 @@
 #define FTH_ERRLOG_POP_BIT      (1u << 0)
 
 /* RESET VALUES OTHER THAN ZERO */
+#define FTH_STATUS_RESET        0x7u  /* SCRUB_BUSY clears when the scrub ends */
 #define FTH_ENGINE_EN_RESET     0xFu
 #define FTH_RESTART_CFG_RESET   0x00100004u
 #define FTH_WDOG_CFG_RESET      0x00040100u
