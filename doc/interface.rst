@@ -515,6 +515,15 @@ The detection and error counts are zero in encode statuses and in the status
 of a batch that was not accepted. When the descriptor read of an encode job
 fails, the TAG field of its status is not defined.
 
+The cycle count of an accepted batch runs from its acceptance cycle up to and
+including the cycle of the B response that completes its summary write, and
+it saturates at 2^32 - 1. A wait for the status writer or for ring space is
+not counted. A batch that fails before it takes a slot has no acceptance.
+Its count is the number of cycles between the search unit taking its
+descriptor, after the descriptor and table reads, and the verdict, so it is
+0 for a failed read unless the verdict waits for queue space. The count of
+an encode job is given under "Encode jobs".
+
 Job codes:
 
 =====  ==============  =======================================================
@@ -735,8 +744,11 @@ and hypothesis are correct without a reset.
   its status has zero counts, and it still takes its sequence number. When an
   AXI error, a host abort and the deadline all apply to one batch, its status
   carries JOB_AXI_ERROR, and otherwise the first of abort and deadline
-  decides. An abort or deadline after every hypothesis has resolved leaves the
-  job code unchanged. An uncorrectable error in a candidate table gives
+  decides. SRCH_ABORT acts in the cycle after the access phase of its CMD
+  write, and the deadline passes DEADLINE + 1 cycles after the acceptance
+  cycle. When both fall in the same cycle, the status carries JOB_ABORTED.
+  An abort or deadline after every hypothesis has resolved leaves the job
+  code unchanged. An uncorrectable error in a candidate table gives
   JOB_MEM_ERROR and an ECC log entry, and is otherwise handled as a failed
   table read. A record or
   summary write error gives the batch the abort treatment and JOB_AXI_ERROR
