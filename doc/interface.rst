@@ -344,8 +344,8 @@ status. A COAL_COUNT of 0 turns the count trigger off. Statuses posted while
 the bit is set are covered by it, and a status posted in the cycle of its W1C
 counts toward the next interrupt. A hardware set wins over a W1C of the
 same bit in the same cycle. ERROR sets whenever an entry enters the error
-log, for a held status when it moves into the log. An entry dropped at a
-full log does not set it. ``o_irq`` is registered and follows IRQ_STATUS and
+log, for a held status when it moves into the log. A dropped entry does not
+set it. ``o_irq`` is registered and follows IRQ_STATUS and
 IRQ_ENABLE one cycle later.
 
 Memory formats
@@ -552,6 +552,15 @@ effect. One entry enters per cycle, and a failed status goes ahead of the
 other kinds. A pop frees its place in the cycle of the write, so one entry
 can enter a full log in that cycle, and a held status takes the place
 before any other entry.
+
+AXI entries wait for the log in three registers, one for search descriptor
+and table reads, one for encode descriptor and payload reads and one for
+record and summary writes. An AXI entry that arrives while the previous
+entry of its register has not yet been taken by the log is dropped and
+counted in CNT_LOG_DROP, even when the log has room. This is a limitation of
+this release. It can happen when record writes fail in consecutive cycles
+while other entries compete for the log, so software cannot count on one
+entry for every failed record write.
 
 ERRLOG_DATA0 bits 3:0 give the kind (1 ECC, 2 watchdog, 3 AXI, 4 LLR, 5
 status write), bits 5:4 the engine, bits 11:6 the hypothesis, bit 12 the
