@@ -570,14 +570,19 @@ except for a failed status write.
 - ECC entries are made for HYP_MEM_ERROR and HYP_PROG_ERROR, one for each
   failed hypothesis, with the engine that ran it, or engine 0 for an error in
   the staging accumulator. An uncorrectable error in a candidate table logs
-  an ECC entry with the batch sequence number.
+  an ECC entry with the batch sequence number and zero engine, slot and
+  hypothesis, because the batch never had a slot.
 - A watchdog entry is made for each HYP_ENGINE_ERROR, with its engine.
 - An AXI entry of a failed read holds the batch sequence number with zero
   slot and hypothesis, and for an encode job bits 31:16 hold the descriptor
   ring index instead. A failed record write logs the sequence number, slot
-  and hypothesis of the record.
-- An LLR entry holds the batch sequence number and slot, and the candidate
-  index in the hypothesis field.
+  and hypothesis of the record. A failed summary write logs the sequence
+  number and slot with hypothesis 0, so it cannot be told from a failed
+  record write of hypothesis 0. This is a limitation of this release, and
+  software that finds such an entry must treat both that record and the
+  summary as not written.
+- An LLR entry holds the batch sequence number and slot, the candidate
+  index in the hypothesis field and engine 0.
 - For a failed status write, DATA0 holds only the kind, and DATA1 to DATA4
   hold the whole status entry, DATA1 its low word.
 
