@@ -553,15 +553,6 @@ other kinds. A pop frees its place in the cycle of the write, so one entry
 can enter a full log in that cycle, and a held status takes the place
 before any other entry.
 
-AXI entries wait for the log in three registers, one for search descriptor
-and table reads, one for encode descriptor and payload reads and one for
-record and summary writes. An AXI entry that arrives while the previous
-entry of its register has not yet been taken by the log is dropped and
-counted in CNT_LOG_DROP, even when the log has room. This is a limitation of
-this release. It can happen when record writes fail in consecutive cycles
-while other entries compete for the log, so software cannot count on one
-entry for every failed record write.
-
 ERRLOG_DATA0 bits 3:0 give the kind (1 ECC, 2 watchdog, 3 AXI, 4 LLR, 5
 status write), bits 5:4 the engine, bits 11:6 the hypothesis, bit 12 the
 batch slot and bits 31:16 the batch sequence number. DATA1 to DATA4 read 0
@@ -573,18 +564,27 @@ except for a failed status write.
   an ECC entry with the batch sequence number and zero engine, slot and
   hypothesis, because the batch never had a slot.
 - A watchdog entry is made for each HYP_ENGINE_ERROR, with its engine.
-- An AXI entry of a failed read holds the batch sequence number with zero
-  slot and hypothesis, and for an encode job bits 31:16 hold the descriptor
-  ring index instead. A failed record write logs the sequence number, slot
-  and hypothesis of the record. A failed summary write logs the sequence
-  number and slot with hypothesis 0, so it cannot be told from a failed
-  record write of hypothesis 0. This is a limitation of this release, and
-  software that finds such an entry must treat both that record and the
-  summary as not written.
+- AXI entries have engine 0. The entry of a failed read holds the batch
+  sequence number with zero slot and hypothesis, and for an encode job bits
+  31:16 hold the descriptor ring index instead. A failed record write logs
+  the sequence number, slot and hypothesis of the record. A failed summary
+  write logs the sequence number and slot with hypothesis 0, so it cannot be
+  told from a failed record write of hypothesis 0. This is a limitation of
+  this release, and software that finds such an entry must treat both that
+  record and the summary as not written.
 - An LLR entry holds the batch sequence number and slot, the candidate
   index in the hypothesis field and engine 0.
 - For a failed status write, DATA0 holds only the kind, and DATA1 to DATA4
   hold the whole status entry, DATA1 its low word.
+
+AXI entries wait for the log in three registers, one for search descriptor
+and table reads, one for encode descriptor and payload reads and one for
+record and summary writes. An AXI entry that arrives while the previous
+entry of its register has not yet been taken by the log is dropped and
+counted in CNT_LOG_DROP, even when the log has room. This is a limitation of
+this release. It can happen when record writes fail in consecutive cycles
+while other entries compete for the log, so software cannot count on one
+entry for every failed record write.
 
 Operation
 ---------
