@@ -158,7 +158,9 @@ its last beat past ``E`` are zero. The abort flag is set on the last beat of
 a frame that was cut short by ENC_ABORT or by a memory error. Such a frame
 still ends with TLAST. A frame cut by ENC_ABORT carries the first coded bits
 of the job's whole frame. A frame cut by a memory error carries them in
-every beat but the last, whose data is zero.
+every beat but the last, whose data is zero. The valid-bit count of that
+last beat is the one of the beat it replaces, 64, or ``(E - 1) mod 64 + 1``
+when the cut falls on the frame's own last beat.
 
 Reset
 -----
