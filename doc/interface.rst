@@ -783,9 +783,12 @@ and hypothesis are correct without a reset.
   in index order. An engine's restart count clears after GOOD_CLEAR
   consecutive good decodes, which are results with HYP_DETECTED,
   HYP_CRC_FAIL, HYP_EARLY_STOP or HYP_THRESHOLD. Any other result ends the
-  run, and a GOOD_CLEAR of 0 acts as 1. A watchdog expiry in the cycle in
-  which a rising ENGINE_EN bit clears the quarantine and the count neither
-  counts nor quarantines.
+  run, and a GOOD_CLEAR of 0 acts as 1. The rising bit acts in the first
+  cycle after the access phase of its ENGINE_EN write, and the quarantine
+  bit of ENGINE_STATE reads 0 from the cycle after. A watchdog expiry of
+  that engine handled in the cycle in which the bit acts still fails its
+  frame, restarts the engine and counts in CNT_WDOG and CNT_RESTART, but it
+  is not added to the restart count and cannot quarantine the engine.
 - An uncorrectable error in the compiler's own buffers (generator columns
   and interleaver pattern) fails that compile, which is tried again. No
   hypothesis fails and nothing is logged, but the error is counted in
