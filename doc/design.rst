@@ -3077,7 +3077,8 @@ Engines that cross the limit in the same cycle are taken in index order, each
 only while another working engine remains. ``o_engine_quar`` stays set until
 ENGINE_EN of the engine rises (software clears and then sets it). The rising
 bit clears the quarantine, the count and the streak in the cycle after, and a
-pulse in that same cycle neither counts nor quarantines. Clearing the bit
+pulse in that same cycle is not added to the count and does not quarantine,
+though its watchdog and restart events still leave. Clearing the bit
 alone changes nothing. A quarantined engine still gets restarts for frames
 that were running.
 
