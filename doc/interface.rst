@@ -330,8 +330,10 @@ ended. ENC_IDLE is held at 0 while ``i_rst_n`` is low, so a STATUS read
 whose setup phase falls in a reset of two or more edges returns 0x3.
 
 An engine shows busy in ENGINE_STATE while either of its two frames holds a
-hypothesis. Clearing an ENGINE_EN bit stops new dispatches to that engine,
-and frames already running on it finish.
+hypothesis. Clearing an ENGINE_EN bit stops dispatches to that engine from
+the first cycle after the access phase of the write. Frames already running
+on it finish and get their records as usual, its watchdog and restarts still
+apply to them, and its busy bit falls once both frames are done.
 
 The shipped build has four engines. A build with fewer engines
 (``NUM_ENGINES`` of fth_top, 1 to 4) keeps the same register map. ENGINE_EN
