@@ -553,8 +553,8 @@ The error log is a FIFO of 16 entries. ERRLOG_DATA0 to ERRLOG_DATA4 show
 the head entry, and a write to ERRLOG_POP with bit 0 set drops it.
 ERRLOG_DATA reads 0 while the log is empty, and a pop of an empty log has no
 effect. One entry enters per cycle, and a failed status goes ahead of the
-other kinds. A pop frees its place in the cycle of the write, so one entry
-can enter a full log in that cycle, and a held status takes the place
+other kinds. A pop frees its place in the access phase of its write, so one
+entry can enter a full log in that cycle, and a held status takes the place
 before any other entry.
 
 ERRLOG_DATA0 bits 3:0 give the kind (1 ECC, 2 watchdog, 3 AXI, 4 LLR, 5
