@@ -95,17 +95,10 @@ outcomes per hypothesis. A sibling of a detected hypothesis may be
 a deadline, host abort or write error can reach its batch. The observed
 records then fix the summary, the detection and error counts and the job code.
 
-The model takes these readings where the specification is silent, and each
-stays open until the specification settles it:
-
-- Outcomes 5 to 9 count as error outcomes in the status entry.
-- Only ``HYP_DETECTED`` hypotheses enter the summary and the detection count.
-- Reserved status bits, unused summary entries and the rest of summary beat
-  0 are zero.
-- A descriptor or candidate-table read error gives ``JOB_AXI_ERROR`` with no
-  records and no summary.
-- A candidate whose first copy was malformed keeps ``HYP_LLR_ERROR``, and a
-  later copy counts as a repeat.
+Beyond these timing freedoms the model takes no reading of its own. The
+error outcomes, the summary and detection count, the zero reserved fields,
+the outcome of a failed descriptor or table read and the first copy of a
+repeated candidate are all stated in the interface specification.
 
 Tests
 ~~~~~
