@@ -325,9 +325,10 @@ waits to be handed to the status writer. ENC_IDLE reads 1 while
 neither the encoder nor the rate matcher holds a job. Neither bit covers the
 AXI manager, so both can read 1 while a descriptor, candidate table or
 payload read is in flight, or while a status is being written to its ring.
-STATUS reads 0x7 from the first cycle after reset and 0x6 once the scrub has
-ended. ENC_IDLE is held at 0 while ``i_rst_n`` is low, so a STATUS read
-whose setup phase falls in a reset of two or more edges returns 0x3.
+STATUS reads 0x7 from the first cycle after reset until the scrub ends,
+because no job starts before then. ENC_IDLE is held at 0 while ``i_rst_n``
+is low, so a STATUS read whose setup phase falls in a reset of two or more
+edges returns 0x3.
 
 An engine shows busy in ENGINE_STATE while either of its two frames holds a
 hypothesis. Clearing an ENGINE_EN bit stops dispatches to that engine from
