@@ -320,15 +320,14 @@ dispatch, at least twice the worst legal decode at the reset values. A limit
 below 2 acts as 2.
 
 SRCH_IDLE reads 1 while the search unit holds no batch: both batch slots are
-free, no descriptor is being checked or waits for a slot, and no status
-waits to be handed to the status writer. ENC_IDLE reads 1 while
-neither the encoder nor the rate matcher holds a job. Neither bit covers the
-AXI manager, so both can read 1 while a descriptor, candidate table or
-payload read is in flight, or while a status is being written to its ring.
-STATUS reads 0x7 from the first cycle after reset until the scrub ends,
-because no job starts before then. ENC_IDLE is held at 0 while ``i_rst_n``
-is low, so a STATUS read whose setup phase falls in a reset of two or more
-edges returns 0x3.
+free, no descriptor is being checked or waits for a slot, and no status waits
+to be handed to the status writer. ENC_IDLE reads 1 while neither the encoder
+nor the rate matcher holds a job. Neither bit covers the AXI manager, so both
+can read 1 while a descriptor, candidate table or payload read is in flight,
+or while a status is being written to its ring. STATUS reads 0x7 from the
+first cycle after reset until the scrub ends, because no job starts before
+then. ENC_IDLE is held at 0 while ``i_rst_n`` is low, so a STATUS read whose
+setup phase falls in a reset of two or more edges returns 0x3.
 
 An engine shows busy in ENGINE_STATE while either of its two frames holds a
 hypothesis. Clearing an ENGINE_EN bit stops dispatches to that engine from
@@ -347,11 +346,10 @@ when COAL_COUNT statuses of that job type have been posted since the bit was
 last clear, or when COAL_TIMER cycles have passed since the first unsignalled
 status. A COAL_COUNT of 0 turns the count trigger off. Statuses posted while
 the bit is set are covered by it, and a status posted in the cycle of its W1C
-counts toward the next interrupt. A hardware set wins over a W1C of the
-same bit in the same cycle. ERROR sets whenever an entry enters the error
-log, for a held status when it moves into the log. A dropped entry does not
-set it. ``o_irq`` is registered and follows IRQ_STATUS and
-IRQ_ENABLE one cycle later.
+counts toward the next interrupt. A hardware set wins over a W1C of the same
+bit in the same cycle. ERROR sets whenever an entry enters the error log, for
+a held status when it moves into the log. A dropped entry does not set it.
+``o_irq`` is registered and follows IRQ_STATUS and IRQ_ENABLE one cycle later.
 
 Memory formats
 --------------
