@@ -129,14 +129,15 @@ consumed in the same cycle. Writing CTRL with SRCH_EN already set changes
 neither. The demodulator sends batches in sequence order.
 
 The restart does not check for batches in the block, which is a limitation
-of this release. Software must set SRCH_EN from 0 only while the search path
-is empty: SDR_CONS equals SDR_PROD, every consumed search descriptor has its
-status in the ring, and SRCH_IDLE reads 1. The first condition is needed
-because a descriptor read started before SRCH_EN was cleared can still land
-and be consumed. A restart while a consumed batch has not ended its ingest
-drops that batch from the ingest order. Its batch slot can then stay busy
-until the next reset, and batches queued behind it can be paired with the
-beats of other batches.
+of this release. Software must set SRCH_EN from 0 only while no search batch
+is in the block: every consumed search descriptor has its status in the
+ring, SRCH_IDLE reads 1, and no descriptor read is in flight. A descriptor
+read started before SRCH_EN was cleared can still land and be consumed, so
+the last condition holds only once SDR_CONS has been seen equal to SDR_PROD
+with SRCH_EN clear, or when SRCH_EN has not been set since reset. A restart
+while a consumed batch has not ended its ingest drops that batch from the
+ingest order. Its batch slot can then stay busy until the next reset, and
+batches queued behind it can be paired with the beats of other batches.
 
 Coded-bit stream (manager)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
