@@ -133,10 +133,10 @@ of this release. Software must set SRCH_EN from 0 only while no search batch
 is in the block: every consumed search descriptor has its status in the
 ring, SRCH_IDLE reads 1, and no descriptor read is in flight. A descriptor
 read started before SRCH_EN was cleared can still land and be consumed, so
-the last condition holds only once SDR_CONS has been seen equal to SDR_PROD
-with SRCH_EN clear, or when SRCH_EN has not been set since reset. A restart
-while a consumed batch has not ended its ingest drops that batch from the
-ingest order. Its batch slot can then stay busy until the next reset, and
+software can rely on the last condition only once SDR_CONS has been seen
+equal to SDR_PROD with SRCH_EN clear, or when SRCH_EN has not been set since
+reset. A restart while a consumed batch has not ended its ingest drops that
+batch from the ingest order. Its batch slot can then stay busy until the next reset, and
 batches queued behind it can be paired with the beats of other batches.
 
 Coded-bit stream (manager)
