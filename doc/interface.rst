@@ -128,6 +128,17 @@ takes ingest back to sequence number 0, and the clear wins over a descriptor
 consumed in the same cycle. Writing CTRL with SRCH_EN already set changes
 neither. The demodulator sends batches in sequence order.
 
+The restart does not check for batches in the block, which is a limitation
+of this release. Software must set SRCH_EN from 0 only while no search batch
+is in the block: every consumed search descriptor has its status in the
+ring, SRCH_IDLE reads 1, and no descriptor read is in flight. A descriptor
+read started before SRCH_EN was cleared can still land and be consumed, so
+software can rely on the last condition only once SDR_CONS has been seen
+equal to SDR_PROD with SRCH_EN clear, or when SRCH_EN has not been set since
+reset. A restart while a consumed batch has not ended its ingest drops that
+batch from the ingest order. Its batch slot can then stay busy until the next reset, and
+batches queued behind it can be paired with the beats of other batches.
+
 Coded-bit stream (manager)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -148,7 +159,9 @@ its last beat past ``E`` are zero. The abort flag is set on the last beat of
 a frame that was cut short by ENC_ABORT or by a memory error. Such a frame
 still ends with TLAST. A frame cut by ENC_ABORT carries the first coded bits
 of the job's whole frame. A frame cut by a memory error carries them in
-every beat but the last, whose data is zero.
+every beat but the last, whose data is zero. The valid-bit count of that
+last beat is the one of the beat it replaces, 64, or ``(E - 1) mod 64 + 1``
+when the cut falls on the frame's own last beat.
 
 Reset
 -----
@@ -196,7 +209,7 @@ offset   name             type  reset       fields
 0x004    VERSION          RO    0x00010000  major 31:16, minor 15:0
 0x008    CTRL             RW    0           0 SRCH_EN, 1 ENC_EN
 0x00C    CMD              WO    0           0 SRCH_ABORT, 1 ENC_ABORT
-0x010    STATUS           RO    0           0 SCRUB_BUSY, 1 SRCH_IDLE,
+0x010    STATUS           RO    0x7         0 SCRUB_BUSY, 1 SRCH_IDLE,
                                             2 ENC_IDLE, 5:4 open batches
 0x014    ENGINE_EN        RW    0xF         3:0 engine enables
 0x018    ENGINE_STATE     RO    0           3:0 busy, 11:8 quarantined
@@ -307,9 +320,21 @@ The watchdog limit of a frame is ``WDOG_BASE + WDOG_SCALE * N`` cycles from
 dispatch, at least twice the worst legal decode at the reset values. A limit
 below 2 acts as 2.
 
+SRCH_IDLE reads 1 while the search unit holds no batch: both batch slots are
+free, no descriptor is being checked or waits for a slot, and no status waits
+to be handed to the status writer. ENC_IDLE reads 1 while neither the encoder
+nor the rate matcher holds a job. Neither bit covers the AXI manager, so both
+can read 1 while a descriptor, candidate table or payload read is in flight,
+or while a status is being written to its ring. STATUS reads 0x7 from the
+first cycle after reset until the scrub ends, because no job starts before
+then. ENC_IDLE is held at 0 while ``i_rst_n`` is low, so a STATUS read whose
+setup phase falls in a reset of two or more edges returns 0x3.
+
 An engine shows busy in ENGINE_STATE while either of its two frames holds a
-hypothesis. Clearing an ENGINE_EN bit stops new dispatches to that engine,
-and frames already running on it finish.
+hypothesis. Clearing an ENGINE_EN bit stops dispatches to that engine from
+the first cycle after the access phase of the write. Frames already running
+on it finish and get their records as usual, its watchdog and restarts still
+apply to them, and its busy bit falls once both frames are done.
 
 The shipped build has four engines. A build with fewer engines
 (``NUM_ENGINES`` of fth_top, 1 to 4) keeps the same register map. ENGINE_EN
@@ -322,11 +347,10 @@ when COAL_COUNT statuses of that job type have been posted since the bit was
 last clear, or when COAL_TIMER cycles have passed since the first unsignalled
 status. A COAL_COUNT of 0 turns the count trigger off. Statuses posted while
 the bit is set are covered by it, and a status posted in the cycle of its W1C
-counts toward the next interrupt. A hardware set wins over a W1C of the
-same bit in the same cycle. ERROR sets whenever an entry enters the error
-log, for a held status when it moves into the log. An entry dropped at a
-full log does not set it. ``o_irq`` is registered and follows IRQ_STATUS and
-IRQ_ENABLE one cycle later.
+counts toward the next interrupt. A hardware set wins over a W1C of the same
+bit in the same cycle. ERROR sets whenever an entry enters the error log, for
+a held status when it moves into the log. A dropped entry does not set it.
+``o_irq`` is registered and follows IRQ_STATUS and IRQ_ENABLE one cycle later.
 
 Memory formats
 --------------
@@ -495,6 +519,15 @@ The detection and error counts are zero in encode statuses and in the status
 of a batch that was not accepted. When the descriptor read of an encode job
 fails, the TAG field of its status is not defined.
 
+The cycle count of an accepted batch runs from its acceptance cycle up to and
+including the cycle of the B response that completes its summary write, and
+it saturates at 2^32 - 1. A wait for the status writer or for ring space is
+not counted. A batch that fails before it takes a slot has no acceptance.
+Its count is the number of cycles between the search unit taking its
+descriptor, after the descriptor and table reads, and the verdict, so it is
+0 for a failed read unless the verdict waits for queue space. The count of
+an encode job is given under "Encode jobs".
+
 Job codes:
 
 =====  ==============  =======================================================
@@ -520,8 +553,8 @@ The error log is a FIFO of 16 entries. ERRLOG_DATA0 to ERRLOG_DATA4 show
 the head entry, and a write to ERRLOG_POP with bit 0 set drops it.
 ERRLOG_DATA reads 0 while the log is empty, and a pop of an empty log has no
 effect. One entry enters per cycle, and a failed status goes ahead of the
-other kinds. A pop frees its place in the cycle of the write, so one entry
-can enter a full log in that cycle, and a held status takes the place
+other kinds. A pop frees its place in the access phase of its write, so one
+entry can enter a full log in that cycle, and a held status takes the place
 before any other entry.
 
 ERRLOG_DATA0 bits 3:0 give the kind (1 ECC, 2 watchdog, 3 AXI, 4 LLR, 5
@@ -532,16 +565,30 @@ except for a failed status write.
 - ECC entries are made for HYP_MEM_ERROR and HYP_PROG_ERROR, one for each
   failed hypothesis, with the engine that ran it, or engine 0 for an error in
   the staging accumulator. An uncorrectable error in a candidate table logs
-  an ECC entry with the batch sequence number.
+  an ECC entry with the batch sequence number and zero engine, slot and
+  hypothesis, because the batch never had a slot.
 - A watchdog entry is made for each HYP_ENGINE_ERROR, with its engine.
-- An AXI entry of a failed read holds the batch sequence number with zero
-  slot and hypothesis, and for an encode job bits 31:16 hold the descriptor
-  ring index instead. A failed record write logs the sequence number, slot
-  and hypothesis of the record.
-- An LLR entry holds the batch sequence number and slot, and the candidate
-  index in the hypothesis field.
+- AXI entries have engine 0. The entry of a failed read holds the batch
+  sequence number with zero slot and hypothesis, and for an encode job bits
+  31:16 hold the descriptor ring index instead. A failed record write logs
+  the sequence number, slot and hypothesis of the record. A failed summary
+  write logs the sequence number and slot with hypothesis 0, so it cannot be
+  told from a failed record write of hypothesis 0. This is a limitation of
+  this release, and software that finds such an entry must treat both that
+  record and the summary as not written.
+- An LLR entry holds the batch sequence number and slot, the candidate
+  index in the hypothesis field and engine 0.
 - For a failed status write, DATA0 holds only the kind, and DATA1 to DATA4
   hold the whole status entry, DATA1 its low word.
+
+AXI entries wait for the log in three registers, one for search descriptor
+and table reads, one for encode descriptor and payload reads and one for
+record and summary writes. An AXI entry that arrives while the previous
+entry of its register has not yet been taken by the log is dropped and
+counted in CNT_LOG_DROP, even when the log has room. This is a limitation of
+this release. It can happen when record writes fail in consecutive cycles
+while other entries compete for the log, so software cannot count on one
+entry for every failed record write.
 
 Operation
 ---------
@@ -659,8 +706,7 @@ after the abort (a beat held under backpressure does not change) is its last,
 with TLAST, the abort flag and the valid-bit count of the coded bits that it
 carries, and the job gets JOB_ABORTED. Descriptors already read ahead are not
 affected and run as new jobs. A descriptor already read when ENC_EN is
-cleared runs to its status, its payload read included, and ENC_IDLE reads 1
-once no encode job is held in the block, whatever the ring still holds.
+cleared runs to its status, its payload read included.
 
 Statuses and ordering
 ~~~~~~~~~~~~~~~~~~~~~
@@ -716,8 +762,11 @@ and hypothesis are correct without a reset.
   its status has zero counts, and it still takes its sequence number. When an
   AXI error, a host abort and the deadline all apply to one batch, its status
   carries JOB_AXI_ERROR, and otherwise the first of abort and deadline
-  decides. An abort or deadline after every hypothesis has resolved leaves the
-  job code unchanged. An uncorrectable error in a candidate table gives
+  decides. SRCH_ABORT acts in the cycle after the access phase of its CMD
+  write, and the deadline passes DEADLINE + 1 cycles after the acceptance
+  cycle. When both fall in the same cycle, the status carries JOB_ABORTED.
+  An abort or deadline after every hypothesis has resolved leaves the job
+  code unchanged. An uncorrectable error in a candidate table gives
   JOB_MEM_ERROR and an ECC log entry, and is otherwise handled as a failed
   table read. A record or
   summary write error gives the batch the abort treatment and JOB_AXI_ERROR
@@ -736,9 +785,12 @@ and hypothesis are correct without a reset.
   in index order. An engine's restart count clears after GOOD_CLEAR
   consecutive good decodes, which are results with HYP_DETECTED,
   HYP_CRC_FAIL, HYP_EARLY_STOP or HYP_THRESHOLD. Any other result ends the
-  run, and a GOOD_CLEAR of 0 acts as 1. A watchdog expiry in the cycle in
-  which a rising ENGINE_EN bit clears the quarantine and the count neither
-  counts nor quarantines.
+  run, and a GOOD_CLEAR of 0 acts as 1. The rising bit acts in the first
+  cycle after the access phase of its ENGINE_EN write, and the quarantine
+  bit of ENGINE_STATE reads 0 from the cycle after. A watchdog expiry of
+  that engine handled in the cycle in which the bit acts still fails its
+  frame, restarts the engine and counts in CNT_WDOG and CNT_RESTART, but it
+  is not added to the restart count and cannot quarantine the engine.
 - An uncorrectable error in the compiler's own buffers (generator columns
   and interleaver pattern) fails that compile, which is tried again. No
   hypothesis fails and nothing is logged, but the error is counted in
