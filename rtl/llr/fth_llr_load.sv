@@ -32,6 +32,8 @@ module fth_llr_load
   localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned WINDOW_W = $clog2(WINDOW);
   localparam int unsigned TAIL_W = SUBBLOCK_W + 1;
+  localparam int unsigned SINCE_W = 7;
+  localparam int unsigned LATE_W = SINCE_W + 1;
 
   typedef enum logic {
     LOAD_IDLE = 1'b0,
@@ -48,6 +50,8 @@ module fth_llr_load
   logic          [    PORTS-1:0]                                 got_r;
   logic          [    PORTS-1:0][    WORD_W-1:0]                 got_word_r;
   logic          [   PORT_W-1:0]                                 turn_r;
+  logic          [    PORTS-1:0][   SINCE_W-1:0]                 since_r;  // since request
+  logic          [    PORTS-1:0][    PORT_W-1:0]                 order_r;  // k-th to choose
 
   // Sub-bank reads of the next cycle
   logic          [NUM_BANKS-1:0][ SUB_BANKS-1:0]                 rd_valid_r;
@@ -81,6 +85,11 @@ module fth_llr_load
   logic          [    PORTS-1:0]                                 consume;
   fth_chunk_t    [    PORTS-1:0]                                 head_chunk;
   logic          [    PORTS-1:0][  WINDOW_W-1:0]                 head_slot;
+  logic          [    PORTS-1:0]                                 waiting;
+  logic          [    PORTS-1:0][    LATE_W-1:0]                 late;
+  logic          [    PORTS-1:0][     PORTS-1:0]                 ahead;
+  logic          [    PORTS-1:0][    PORT_W-1:0]                 order_nxt;
+  logic          [   PORT_W-1:0]                                 turn_nxt;
 
   if (WINDOW < 2 || (1 << WINDOW_W) != WINDOW || WINDOW > SUBBLOCKS) begin : g_window_check
     $error("fth_llr_load: WINDOW must be a power of two from 2 to %0d", SUBBLOCKS);
@@ -103,8 +112,8 @@ module fth_llr_load
   // arbitration lies in front of the sub-bank pins. A port reads one word a
   // cycle, that of the oldest chunk of its window whose word is neither in
   // nor on its way and whose sub-bank is free. The staging write of the next
-  // cycle holds its sub-bank, and the ports take the rest in an order that
-  // rotates every cycle.
+  // cycle holds its sub-bank, and the ports take the rest with the latest
+  // load first.
   for (genvar j = 0; j < PORTS; j++) begin : g_offer
     for (genvar age = 0; age < WINDOW; age++) begin : g_age
       logic [WINDOW_W-1:0] slot;
@@ -134,7 +143,7 @@ module fth_llr_load
       logic [SUB_BANKS-1:0] pick;
       logic [   WORD_W-1:0] word;
 
-      j = PORT_W'(index_after(32'(turn_r), k, PORTS));
+      j = order_r[k];
       free = ~taken[ctx_r[j].bank];
       for (int age = 0; age < WINDOW; age++) begin
         fits[age] = offer[j][age] && ((offer_sub[j][age] & free) != '0);
@@ -154,12 +163,53 @@ module fth_llr_load
     end
   end
 
+  // CHOICE ORDER
+  // A load is late by the cycles since its request less the index of its
+  // oldest waiting chunk, which is the chunk that a load alone would read in
+  // that cycle. The next cycle's order puts the latest load first and equal
+  // loads in the order of a turn that rotates every cycle. It is
+  // registered, so the lateness it uses is a cycle old.
+  for (genvar j = 0; j < PORTS; j++) begin : g_late
+    logic [WINDOW_W-1:0] lead;
+
+    always_comb begin
+      lead = '0;
+      for (int age = WINDOW - 1; age >= 0; age--) begin
+        if (offer[j][age]) lead = WINDOW_W'(age);
+      end
+    end
+
+    assign waiting[j] = (offer[j] != '0);
+    assign late[j] = LATE_W'(since_r[j]) + LATE_W'(SUBBLOCKS - 1) -
+        LATE_W'(head_r[j]) - LATE_W'(lead);
+  end
+
+  assign turn_nxt = PORT_W'(index_after(32'(turn_r), 1, PORTS));
+
+  always_comb begin
+    for (int j = 0; j < PORTS; j++) begin
+      for (int i = 0; i < PORTS; i++) begin
+        logic earlier;
+        logic later;
+        earlier = index_after(32'(i) + PORTS - 32'(turn_nxt), 0, PORTS) <
+            index_after(32'(j) + PORTS - 32'(turn_nxt), 0, PORTS);
+        later = waiting[i] && !waiting[j] || waiting[i] == waiting[j] &&
+            (late[i] > late[j] || late[i] == late[j] && earlier);
+        ahead[j][i] = (i != j) && later;
+      end
+    end
+    order_nxt = '0;
+    for (int j = 0; j < PORTS; j++) order_nxt[$countones(ahead[j])] = PORT_W'(j);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       turn_r     <= '0;
       rd_valid_r <= '0;
+      for (int k = 0; k < PORTS; k++) order_r[k] <= PORT_W'(k);
     end else begin
-      turn_r     <= PORT_W'(index_after(32'(turn_r), 1, PORTS));
+      turn_r     <= turn_nxt;
+      order_r    <= order_nxt;
       rd_valid_r <= '0;
       for (int j = 0; j < PORTS; j++) begin
         if (grant[j]) rd_valid_r[ctx_r[j].bank][grant_word[j][SUB_W-1:0]] <= 1'b1;
@@ -220,6 +270,7 @@ module fth_llr_load
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         state_r[j]      <= LOAD_IDLE;
+        since_r[j]      <= '0;
         head_r[j]       <= '0;
         tail_r[j]       <= '0;
         issue_r[j]      <= 1'b0;
@@ -228,6 +279,9 @@ module fth_llr_load
       end else begin
         issue_r[j] <= grant[j];
         got_r[j]   <= issue_r[j];
+
+        if (accept[j]) since_r[j] <= SINCE_W'(1);
+        else if (since_r[j] != '1) since_r[j] <= since_r[j] + SINCE_W'(1);
 
         if (accept[j]) begin
           state_r[j] <= LOAD_RUN;
@@ -359,6 +413,12 @@ module fth_llr_load
   default disable iff (!i_rst_n);
 
   logic [PORTS-1:0][5:0] beats_r;
+  logic [PORTS-1:0]      listed;
+
+  always_comb begin
+    listed = '0;
+    for (int k = 0; k < PORTS; k++) listed[order_r[k]] = 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < PORTS; j++) begin
@@ -366,6 +426,14 @@ module fth_llr_load
       else if (o_valid[j]) beats_r[j] <= beats_r[j] + 6'd1;
     end
   end
+
+  a_order_once :
+  assert property ($countones(listed) == PORTS)
+  else $error("fth_llr_load: choice order does not hold every port once");
+
+  a_write_moves :
+  assert property ((i_wr_next & $past(i_wr_next)) == '0)
+  else $error("fth_llr_load: staging write held one sub-bank two cycles running");
 
   a_read_not_written :
   assert property ((o_rd_valid & $past(i_wr_next)) == '0)
@@ -406,6 +474,10 @@ module fth_llr_load
     assert property (state_r[j] == LOAD_RUN |->
       tail_r[j] >= TAIL_W'(head_r[j]) && tail_r[j] - TAIL_W'(head_r[j]) <= TAIL_W'(WINDOW))
     else $error("fth_llr_load: engine %0d window out of bounds", j);
+
+    a_load_bound :
+    assert property (o_last[j] |-> 32'(since_r[j]) + 1 <= LOAD_BOUND)
+    else $error("fth_llr_load: engine %0d load took %0d cycles", j, since_r[j] + 1);
 
     a_read_issued :
     assert property (grant[j] |=> o_rd_valid[$past(ctx_r[j].bank)][$past(grant_word[j][SUB_W-1:0])])

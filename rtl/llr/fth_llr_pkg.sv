@@ -109,6 +109,9 @@ package fth_llr_pkg;
     return LLR_LANES'((17'd1 << rest) - 17'd1);
   endfunction
 
+  // Longest load, request to last beat
+  localparam int unsigned LOAD_BOUND = 61;  // cycles, both ends counted
+
   // LOAD CHUNKS
   // A load walks the 32 natural sub-blocks in order. Sub-block s of a code
   // of size N is N/32 LLRs, all in one bank word or all filled.

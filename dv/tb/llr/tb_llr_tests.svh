@@ -1,11 +1,8 @@
 // TESTS
 class tb_llr_tests;
-  // Longest load, request to last beat, with four engines on one bank. The
-  // read turn alone bounds a load only to TURN_BOUND, so the limit is the
-  // latency budget of the top level: dispatch to result must stay within 900
-  // cycles, and 879 were measured with 40-cycle loads, which leaves
-  // 900 - 879 + 40.
-  localparam longint LOAD_BOUND = 61;
+  // Longest load, request to last beat, with four engines on one bank, is
+  // LOAD_BOUND of fth_llr_pkg. The read order gives no bound of its own, so
+  // the limit is the latency budget of the top level.
 
   tb_env env;
   tb_llr_vif vif;
@@ -849,22 +846,17 @@ class tb_llr_tests;
   localparam int WRITE_DELAY = 4;  // beat taken to bank write
 
   // TURN ORDER
-  // The order in which the turn alone lets a load fall furthest behind. The
-  // four loads are asked in cycle 6, in the turn of port 0, so port 0 reads
-  // last in cycle 7 and first only every fourth cycle after it. The three
-  // other loads are in step with it and want the same sub-banks. Among the
-  // writes of an AL 1 and then an AL 4 candidate, one takes sub-bank 0 in
-  // the own turn of port 0 in which its sub-block 8 waits.
+  // Four loads in step, asked in cycle 6 by ports 0 to 3, want the same
+  // sub-banks. Equal loads go in turn order, and the turn is at port 0 in
+  // cycle 6, so port 0 chooses last among them in cycle 7. Among the writes
+  // of an AL 1 and then an AL 4 candidate, one takes sub-bank 0 in the cycle
+  // of the turn of port 0 in which its sub-block 8 waits.
   localparam string TURN_WRITES = "01234560123456701..2345..67.012...3..4..5.6.7...01...2";
   localparam int TURN_FROM = -9;
   localparam int TURN_PORTS[MAX_ENGINES] = '{0, 1, 2, 3};
   localparam int TURN_ASKS[MAX_ENGINES] = '{6, 6, 6, 6};
   localparam int TURN_FILL[2] = '{0, 2};  // AL 1, AL 4
   localparam int TURN_TURN = 2;
-
-  // Longest load that the read turn and the write rule guarantee on their
-  // own, one read in every fourth cycle (design notes, "Load time bound")
-  localparam longint TURN_BOUND = 137;
 
   // One round of a directed load case. The fill candidates land with the
   // writes of the string, which starts in cycle FROM, and each port asks in
@@ -994,9 +986,6 @@ class tb_llr_tests;
         nominal[0], nominal[1], nominal[2], nominal[3], worst, rounds);
   endtask
 
-  // The turn alone bounds a load only to TURN_BOUND, well above
-  // LOAD_BOUND, so this case is held to LOAD_BOUND and reports how far
-  // the worst order gets.
   task automatic test_load_turn();
     longint nominal[MAX_ENGINES];
     longint worst;
@@ -1005,8 +994,8 @@ class tb_llr_tests;
     directed_loads("turn order", TURN_WRITES, TURN_FROM, TURN_PORTS, TURN_ASKS, TURN_FILL,
                    TURN_TURN, nominal, worst, rounds);
     $display(
-        "tb_llr: turn order, loads of ports 0 to 3: %0d, %0d, %0d and %0d cycles; %0d at most over %0d rounds of shifted writes and turns; bound of the turn alone %0d, budget %0d",
-        nominal[0], nominal[1], nominal[2], nominal[3], worst, rounds, TURN_BOUND, LOAD_BOUND);
+        "tb_llr: turn order, loads of ports 0 to 3: %0d, %0d, %0d and %0d cycles; %0d at most over %0d rounds of shifted writes and turns; budget %0d",
+        nominal[0], nominal[1], nominal[2], nominal[3], worst, rounds, LOAD_BOUND);
   endtask
 
   // RANDOM FOUR LOADS
