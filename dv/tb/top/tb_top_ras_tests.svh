@@ -157,6 +157,24 @@ class fth_top_ras_tests;
     return probe.written_at(job.batch.desc.result_addr + 40'(RECORD_BYTES * h));
   endfunction
 
+  // A failed hypothesis is posted by the later of its record's B response and
+  // the interrupt. With several failed, the first record counts.
+  function longint posted_after(fth_job job, int failed[$], longint injected);
+    longint posted;
+    posted = -1;
+    foreach (failed[i]) begin
+      longint cycle;
+      cycle = record_cycle(job, failed[i]);
+      if (cycle >= 0 && (posted < 0 || cycle < posted)) posted = cycle;
+    end
+    if (probe.irq_after(injected) > posted) posted = probe.irq_after(injected);
+    return posted;
+  endfunction
+
+  function int watchdog_limit(int a, int al_code);
+    return WDOG_BASE + WDOG_SCALE * fth_srch_batch::code_of(a, e_of_code(al_code)).n;
+  endfunction
+
   // BATCHES
   // Two sizes on two RNTIs; sizes not used before force a fresh compile.
   function fth_batch_plan batch_of(int cands, int al_code, int a0, int a1, bit [31:0] deadline = 0);
@@ -345,6 +363,20 @@ class fth_top_ras_tests;
     cycle = env.ctl.cycle;
   endtask
 
+  // CNT_ECC_UNCORR moved, and of the CNT_UNC counters only that of the kind
+  function void check_unc_counters(string what, fth_ras_mem_e kind, counters_t prior,
+                                   counters_t later);
+    check(delta(prior, later, CNT_ECC_UNCORR) > 0, $sformatf("%0s: CNT_ECC_UNCORR unchanged",
+                                                                what));
+    for (int i = CNT_UNC_LLR; i <= CNT_UNC_LOG; i++) begin
+      int want;
+      want = (i == kind_counter(kind)) ? delta(prior, later, CNT_ECC_UNCORR) : 0;
+      check(delta(prior, later, i) == want, $sformatf(
+            "%0s: counter at %h moved by %0d, expected %0d", what, REG_CNT_BASE + 12'(4 * i),
+            delta(prior, later, i), want));
+    end
+  endfunction
+
   // One fault of one kind, tried again when no read met the flipped data
   task mem_case(fth_ras_mem_e kind, int count);
     bit uncorr;
@@ -423,16 +455,7 @@ class fth_top_ras_tests;
         continue;
       end
 
-      // Counters
-      check(delta(prior, later, CNT_ECC_UNCORR) > 0, $sformatf("%0s: CNT_ECC_UNCORR unchanged",
-                                                                  what));
-      for (int i = CNT_UNC_LLR; i <= CNT_UNC_LOG; i++) begin
-        int want;
-        want = (i == kind_counter(kind)) ? delta(prior, later, CNT_ECC_UNCORR) : 0;
-        check(delta(prior, later, i) == want, $sformatf(
-              "%0s: counter at %h moved by %0d, expected %0d", what, REG_CNT_BASE + 12'(4 * i),
-              delta(prior, later, i), want));
-      end
+      check_unc_counters(what, kind, prior, later);
 
       // A compile that read a bad word is retried, so no hypothesis fails
       if (kind == RAS_MEM_FRZ_FLOPS) begin
@@ -467,18 +490,8 @@ class fth_top_ras_tests;
           check(entries[i][5:4] == 0, $sformatf("%0s: log entry names engine %0d", what,
                                                 entries[i][5:4]));
       end
-      begin
-        longint first;
-        first = -1;
-        foreach (failed[i]) begin
-          longint cycle;
-          cycle = record_cycle(job, failed[i]);
-          if (cycle >= 0 && (first < 0 || cycle < first)) first = cycle;
-        end
-        check(probe.irq_after(injected) >= 0, $sformatf("%0s: no interrupt", what));
-        if (probe.irq_after(injected) > first) first = probe.irq_after(injected);
-        recovery(what, injected, first);
-      end
+      check(probe.irq_after(injected) >= 0, $sformatf("%0s: no interrupt", what));
+      recovery(what, injected, posted_after(job, failed, injected));
     end
     check(landed, $sformatf("%0s: no attempt in 4 showed the error", what));
     next_job(what);
@@ -647,18 +660,8 @@ class fth_top_ras_tests;
       check(named == 1, $sformatf("%0s: hyp %0d named by %0d log entries", what, siblings[j], named));
     end
 
-    begin
-      longint first;
-      first = -1;
-      foreach (siblings[i]) begin
-        longint cycle;
-        cycle = record_cycle(job, siblings[i]);
-        if (cycle >= 0 && (first < 0 || cycle < first)) first = cycle;
-      end
-      check(probe.irq_after(enabled) >= 0, $sformatf("%0s: no interrupt", what));
-      if (probe.irq_after(enabled) > first) first = probe.irq_after(enabled);
-      recovery(what, enabled, first);
-    end
+    check(probe.irq_after(enabled) >= 0, $sformatf("%0s: no interrupt", what));
+    recovery(what, enabled, posted_after(job, siblings, enabled));
     next_job(what);
   endtask
 
@@ -955,11 +958,10 @@ class fth_top_ras_tests;
       check(entries.size() == 1 && entries[0][3:0] == LOG_ECC && entries[0][11:6] == 0 &&
                 entries[0][31:16] == 16'(job.batch.seq), "winner_bits: log entry");
       begin
-        longint posted;
-        posted = record_cycle(job, 0);
-        if (probe.irq_after(injected) > posted) posted = probe.irq_after(injected);
+        int failed[$];
+        failed.push_back(0);
         check(probe.irq_after(injected) >= 0, "winner_bits: no interrupt");
-        recovery("winner_bits", injected, posted);
+        recovery("winner_bits", injected, posted_after(job, failed, injected));
       end
     end
     check(landed, "winner_bits: the flipped bit memory was never read before traceback ended");
@@ -1001,7 +1003,7 @@ class fth_top_ras_tests;
 
     wait_frame(first.submit_cycle, 40000, frame);
     check(frame >= 0, "watchdog: batch A never dispatched");
-    limit  = WDOG_BASE + WDOG_SCALE * fth_srch_batch::code_of(30, e_of_code(AL_2)).n;
+    limit  = watchdog_limit(30, AL_2);
     expiry = probe.rise_cycle[0][(frame<0)?0 : frame] + limit;
     while (env.ctl.cycle < expiry - 1) @(posedge env.ctl.clk);
     check(probe.busy[0][0] && probe.busy[0][1], "watchdog: both frames not busy at the expiry");
@@ -1025,12 +1027,11 @@ class fth_top_ras_tests;
           "watchdog: %0d log entries, first %h", entries.size(),
           (entries.size() != 0) ? entries[0] : '0));
     if (first.done) begin
-      longint posted;
-      posted = record_cycle(first, 0);
-      check(posted >= expiry, $sformatf("watchdog: record %0d cycles before the limit",
-                                        expiry - posted));
-      if (probe.irq_after(expiry) > posted) posted = probe.irq_after(expiry);
-      recovery("watchdog", expiry, posted);
+      int failed[$];
+      failed.push_back(0);
+      check(record_cycle(first, 0) >= expiry, $sformatf(
+            "watchdog: record %0d cycles before the limit", expiry - record_cycle(first, 0)));
+      recovery("watchdog", expiry, posted_after(first, failed, expiry));
     end
     next_job("watchdog");
     env.apb.write(REG_ENGINE_EN, 32'hF);
@@ -1531,11 +1532,10 @@ class fth_top_ras_tests;
             entries.size(), (entries.size() != 0) ? entries[0] : '0, engine, victim / 64,
             victim % 64));
       begin
-        longint posted;
-        posted = record_cycle(job, victim % 64);
+        int victims[$];
+        victims.push_back(victim % 64);
         check(probe.irq_after(injected) >= 0, $sformatf("%0s: no interrupt", what));
-        if (probe.irq_after(injected) > posted) posted = probe.irq_after(injected);
-        recovery(what, injected, posted);
+        recovery(what, injected, posted_after(job, victims, injected));
       end
     end
     check(landed, $sformatf("%0s: no attempt in 4 found a frame with unread entries", what));
