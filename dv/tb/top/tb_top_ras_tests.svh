@@ -94,6 +94,7 @@ class fth_top_ras_tests;
       "ras_crc_flips": t_crc_flips();
       "ras_llr_reads": t_llr_reads();
       "ras_close_walk": t_close_walk();
+      "ras_long_batch": t_long_batch();
       default: found = 1'b0;
     endcase
     if (found) base.test_failures += enc.failures - enc_failures;
@@ -1185,6 +1186,256 @@ class fth_top_ras_tests;
       axi_case(fth_ras_axi_e'(kind), RESP_DECERR);
     end
     deadline_case();
+  endtask
+
+  // LONG BATCH
+  // 64 hypotheses of the worst code (A = 140 at AL 8 and AL 16, N = 512). A
+  // memory error or watchdog expiry on hypothesis 0 must post while the other
+  // 63 decode, and a failed descriptor read of the next batch must post that
+  // batch's status ahead of the long one.
+  localparam int LONG_ATTEMPTS = 4;
+
+  function fth_batch_plan long_batch();
+    return base.worst_batch(MAX_HYPS, AL_8);
+  endfunction
+
+  // Engine 0 alone takes hypothesis 0, then every engine is enabled
+  task spread_engines(fth_job job, output int frame);
+    wait_frame(job.submit_cycle, 40000, frame);
+    env.apb.write(REG_ENGINE_EN, 32'hF);
+  endtask
+
+  // Every hypothesis but the failed one gives the model's outcome, and the
+  // batch writes records after the error has posted
+  function void check_long(fth_job job, int failed, longint posted, string what);
+    int same;
+    int after;
+    same  = 0;
+    after = 0;
+    foreach (job.batch.hyps[h]) begin
+      if (h == failed) continue;
+      if (job.batch.dec[h] != null && job.batch.observed[h] == job.batch.dec[h].code) same++;
+      else
+        check(1'b0, $sformatf("%0s: hyp %0d is %0s, model %0s", what, h,
+                              job.batch.observed[h].name(), (job.batch.dec[h] != null) ?
+                              job.batch.dec[h].describe() : "no decode"));
+      if (posted >= 0 && record_cycle(job, h) > posted) after++;
+    end
+    $display("tb_top: ras_long_batch: %0s: %0d of %0d %0shypotheses equal the model, %0d records written after the error posted, batch status %0d cycles after it",
+             what, same, job.batch.hyps.size() - ((failed >= 0) ? 1 : 0),
+             (failed >= 0) ? "other " : "", after, job.status_cycle - posted);
+    check(after > 0, $sformatf("%0s: no record of the long batch written after the error posted",
+                               what));
+  endfunction
+
+  task long_mem_case();
+    string what;
+    bit landed;
+    what   = "double error in the bit memory of hypothesis 0";
+    landed = 1'b0;
+
+    for (int attempt = 0; attempt < LONG_ATTEMPTS && !landed; attempt++) begin
+      counters_t prior;
+      counters_t later;
+      log_entry_t entries[$];
+      fth_batch_plan plan;
+      fth_job job;
+      fth_stream_beat_t beats[$];
+      longint injected;
+      longint posted;
+      int victim;
+      int frame;
+      int failed[$];
+
+      read_counters(prior);
+      drain_log(entries);
+      arm_irq();
+      env.apb.write(REG_ENGINE_EN, 32'h1);
+      plan = long_batch();
+      env.host.submit(plan, job);
+      job.batch.injected |= code_bit(HYP_MEM_ERROR);
+      env.traffic.stream(plan, job.batch.seq, beats);
+      env.llr.push(beats);
+      fork
+        inject(RAS_MEM_PE_BITS, 2, job, attempt, injected, victim);
+        spread_engines(job, frame);
+      join
+      check(injected >= 0, $sformatf("%0s: no point to inject at", what));
+      env.wait_done(base.timeout_for(MAX_HYPS), what);
+      read_counters(later);
+      drain_log(entries);
+      if (!job.done || injected < 0) continue;
+
+      foreach (job.batch.observed[h]) if (job.batch.observed[h] == HYP_MEM_ERROR) failed.push_back(h);
+      landed = failed.size() != 0;
+      $display("tb_top: ras_long_batch: %0s, attempt %0d: %0d flips in the frame of hypothesis %0d, %0d failed hypotheses, %0s",
+               what, attempt, door.flips, victim % 64, failed.size(), job_code(job));
+      door.flips = 0;
+      if (!landed) begin
+        check(delta(prior, later, CNT_ECC_UNCORR) == 0, $sformatf(
+              "%0s: %0d uncorrectable errors counted and no hypothesis failed", what,
+              delta(prior, later, CNT_ECC_UNCORR)));
+        continue;
+      end
+
+      check(victim % 64 == 0 && failed.size() == 1 && failed[0] == 0, $sformatf(
+            "%0s: hypotheses %p failed, flipped frame ran hypothesis %0d", what, failed,
+            victim % 64));
+      check(job.status[13:10] == JOB_HYP_ERRORS && job.status[30:24] == 1, $sformatf(
+            "%0s: status %h", what, job.status));
+      check_unc_counters(what, RAS_MEM_PE_BITS, prior, later);
+      check(entries.size() == 1 && entries[0][3:0] == LOG_ECC && entries[0][5:4] == 0 &&
+                entries[0][11:6] == 0 && entries[0][12] == 1'(victim / 64) &&
+                entries[0][31:16] == 16'(job.batch.seq), $sformatf(
+            "%0s: %0d log entries, first %h", what, entries.size(),
+            (entries.size() != 0) ? entries[0] : '0));
+      check(probe.irq_after(injected) >= 0, $sformatf("%0s: no interrupt", what));
+      posted = posted_after(job, failed, injected);
+      recovery(what, injected, posted);
+      check_long(job, 0, posted, what);
+    end
+    check(landed, $sformatf("%0s: no attempt in %0d showed the error", what, LONG_ATTEMPTS));
+    next_job(what);
+  endtask
+
+  // Engine 0 starves from the start, so hypothesis 0 and whatever its other
+  // frame takes hang until the watchdog of hypothesis 0 restarts the engine.
+  task long_watchdog_case();
+    counters_t prior;
+    counters_t later;
+    log_entry_t entries[$];
+    fth_batch_plan plan;
+    fth_job job;
+    fth_stream_beat_t beats[$];
+    longint expiry;
+    longint posted;
+    int limit;
+    int frame;
+    int victim;
+    int requeues;
+    bit other_busy;
+    int failed[$];
+    string what;
+    what = "watchdog expiry on hypothesis 0";
+
+    read_counters(prior);
+    drain_log(entries);
+    arm_irq();
+    requeues = probe.requeues[0];
+    env.apb.write(REG_ENGINE_EN, 32'h1);
+    door.hold_prog(0);
+    plan = long_batch();
+    env.host.submit(plan, job);
+    job.batch.injected |= code_bit(HYP_ENGINE_ERROR);
+    env.traffic.stream(plan, job.batch.seq, beats);
+    env.llr.push(beats);
+    spread_engines(job, frame);
+    check(frame >= 0, $sformatf("%0s: hypothesis 0 never dispatched", what));
+    if (frame < 0) frame = 0;
+
+    victim = probe.running[0][frame];
+    limit  = watchdog_limit(DCI_A_MAX, AL_8);
+    expiry = probe.rise_cycle[0][frame] + limit;
+    while (env.ctl.cycle < expiry - 1) @(posedge env.ctl.clk);
+    other_busy = probe.busy[0][1-frame];
+    wait_cycles(4);
+    door.free_prog(0);
+    env.wait_done(base.timeout_for(MAX_HYPS), what);
+    read_counters(later);
+    drain_log(entries);
+    if (!job.done) return;
+
+    foreach (job.batch.observed[h])
+      if (job.batch.observed[h] == HYP_ENGINE_ERROR) failed.push_back(h);
+    $display("tb_top: ras_long_batch: %0s: frame %0d of engine 0 ran hypothesis %0d, limit %0d cycles, other frame %0s, %0d failed hypotheses, %0s",
+             what, frame, victim % 64, limit, other_busy ? "busy" : "idle", failed.size(),
+             job_code(job));
+    check(victim % 64 == 0 && failed.size() == 1 && failed[0] == 0, $sformatf(
+          "%0s: hypotheses %p failed, starved frame ran hypothesis %0d", what, failed,
+          victim % 64));
+    check(job.status[13:10] == JOB_HYP_ERRORS && job.status[30:24] == 1, $sformatf(
+          "%0s: status %h", what, job.status));
+    check(probe.requeues[0] - requeues == int'(other_busy), $sformatf(
+          "%0s: %0d requeued results, other frame %0s", what, probe.requeues[0] - requeues,
+          other_busy ? "busy" : "idle"));
+    check(delta(prior, later, CNT_WDOG) == 1 && delta(prior, later, CNT_RESTART) == 1, $sformatf(
+          "%0s: CNT_WDOG moved by %0d, CNT_RESTART by %0d", what, delta(prior, later, CNT_WDOG),
+          delta(prior, later, CNT_RESTART)));
+    check(entries.size() == 1 && entries[0][3:0] == LOG_WDOG && entries[0][5:4] == 0 &&
+              entries[0][11:6] == 0 && entries[0][12] == 1'(victim / 64) &&
+              entries[0][31:16] == 16'(job.batch.seq), $sformatf(
+          "%0s: %0d log entries, first %h", what, entries.size(),
+          (entries.size() != 0) ? entries[0] : '0));
+    check(record_cycle(job, 0) >= expiry, $sformatf("%0s: record %0d cycles before the limit",
+                                                    what, expiry - record_cycle(job, 0)));
+    check(probe.irq_after(expiry) >= 0, $sformatf("%0s: no interrupt", what));
+    failed.delete();
+    failed.push_back(0);
+    posted = posted_after(job, failed, expiry);
+    recovery(what, expiry, posted);
+    check_long(job, 0, posted, what);
+    next_job(what);
+  endtask
+
+  // The next batch is rung once the long one has written a record, and its
+  // descriptor read returns SLVERR
+  task long_axi_case();
+    counters_t prior;
+    counters_t later;
+    log_entry_t entries[$];
+    fth_batch_plan plan;
+    fth_job job;
+    fth_job next;
+    longint stop;
+    longint errored;
+    bit running;
+    string what;
+    what = "SLVERR on the next batch's descriptor read";
+
+    read_counters(prior);
+    drain_log(entries);
+    arm_irq();
+    env.submit(long_batch(), job);
+    stop = env.ctl.cycle + base.timeout_for(MAX_HYPS);
+    while (job.first_record_cycle < 0 && !job.done && env.ctl.cycle < stop) @(posedge env.ctl.clk);
+
+    plan = batch_of(4, AL_4, 40, 60);
+    plan.desc_resp = RESP_SLVERR;
+    env.submit(plan, next);
+    while (!next.done && env.ctl.cycle < stop) @(posedge env.ctl.clk);
+    running = !job.done;
+    check(env.mem.error_hits() > 0, $sformatf("%0s: error response never given", what));
+    env.mem.clear_errors();
+    errored = probe.error_after(next.submit_cycle);
+    check(next.done && next.status[13:10] == JOB_AXI_ERROR, $sformatf(
+          "%0s: failed batch %0s", what, job_code(next)));
+    check(running, $sformatf("%0s: long batch ended before the failed batch's status", what));
+    if (next.done) recovery(what, errored, next.status_cycle);
+
+    // The batch after the failed one runs beside the long one
+    next_job(what);
+    read_counters(later);
+    drain_log(entries);
+    check(job.done && job.status[13:10] == JOB_OK, $sformatf("%0s: long batch %0s", what,
+                                                             job_code(job)));
+    if (job.done) begin
+      base.check_sent(job);
+      check_long(job, -1, next.status_cycle, what);
+    end
+    check(delta(prior, later, CNT_AXI_ERR) == 1, $sformatf("%0s: CNT_AXI_ERR moved by %0d", what,
+                                                            delta(prior, later, CNT_AXI_ERR)));
+    check(entries.size() == 1 && entries[0][3:0] == LOG_AXI &&
+              entries[0][31:16] == 16'(next.batch.seq), $sformatf(
+          "%0s: %0d log entries, first %h", what, entries.size(),
+          (entries.size() != 0) ? entries[0] : '0));
+  endtask
+
+  task t_long_batch();
+    env.begin_test();
+    long_mem_case();
+    long_watchdog_case();
+    long_axi_case();
+    env.apb.write(REG_ENGINE_EN, 32'hF);
   endtask
 
   // QUARANTINE
