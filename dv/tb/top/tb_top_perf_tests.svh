@@ -280,6 +280,34 @@ class fth_top_perf_tests;
     return count;
   endfunction
 
+  // Dispatches made while a hypothesis of the other batch slot was still in
+  // an engine, and the first of them. Only hypotheses whose result was taken
+  // count, because a frame that returns none has no known end.
+  function int cross_slot_dispatches(output string first);
+    int count;
+    count = 0;
+    first = "";
+    foreach (decodes[i]) begin
+      int older;
+      older = -1;
+      foreach (decodes[j]) begin
+        if (older >= 0 || decodes[j].slot == decodes[i].slot ||
+            decodes[j].dispatch_cycle >= decodes[i].dispatch_cycle)
+          continue;
+        if (decodes[j].result_cycle > decodes[i].dispatch_cycle) older = j;
+      end
+      if (older < 0) continue;
+      if (count == 0) begin
+        first = $sformatf(
+            "slot %0d hyp %0d at cycle %0d on engine %0d, while slot %0d hyp %0d ran on engine %0d",
+            decodes[i].slot, decodes[i].hyp, decodes[i].dispatch_cycle, decodes[i].engine,
+            decodes[older].slot, decodes[older].hyp, decodes[older].engine);
+      end
+      count++;
+    end
+    return count;
+  endfunction
+
   function int worst_latency(output int count);
     int worst;
     worst = 0;

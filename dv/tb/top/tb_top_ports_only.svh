@@ -23,6 +23,11 @@ class fth_top_perf_tests;
     return -1;
   endfunction
 
+  function int cross_slot_dispatches(output string first);
+    first = "";
+    return -1;
+  endfunction
+
   task run(string name, output bit found);
     found = 1'b0;
   endtask

@@ -579,7 +579,11 @@ class fth_top_tests;
     fth_job first;
     fth_job second;
     int aborted;
+    int crossed;
+    string trace;
     env.begin_test();
+    perf_tests.start_probes();
+    perf_tests.clear_probes();
 
     // A fills the engines while B lands in the other bank
     env.submit(wide_batch(32, AL_2, 0), first);
@@ -591,7 +595,14 @@ class fth_top_tests;
           first.status_cycle, second.first_record_cycle);
     end
 
+    // Some dispatch must meet a hypothesis of the other batch still decoding
+    crossed = perf_tests.cross_slot_dispatches(trace);
+    $display("tb_top: overlap: %0d dispatches while the other batch decoded, first %0s", crossed,
+             trace);
+    check(crossed > 0, "overlap: the two batches never decoded at the same time");
+
     // Again with a deadline that cuts the older batch short
+    perf_tests.clear_probes();
     env.submit(wide_batch(32, AL_2, 3000), first);
     env.submit(wide_batch(16, AL_4, 0), second);
     env.wait_done(timeout_for(96), "overlap deadline");
@@ -602,6 +613,10 @@ class fth_top_tests;
       $display("tb_top: overlap: deadline batch ended with %0s, %0d hypotheses aborted",
                code.name(), aborted);
     end
+    crossed = perf_tests.cross_slot_dispatches(trace);
+    $display("tb_top: overlap: deadline run, %0d dispatches while the other batch decoded, first %0s",
+             crossed, trace);
+    perf_tests.clear_probes();
     check(!second.done || second.status[13:10] == JOB_OK, "batch after the deadline batch not OK");
   endtask
 
