@@ -33,10 +33,15 @@ First review
        within 2,000 cycles while the batch runs on.
      - ``ras_mem_flips``, ``ras_watchdog`` and ``ras_axi_errors``
        (``make test-top_ras``) measure each error from injection to posting
-       against 2,000 cycles and check the next job against the model. They
-       pass, with 387 cycles at most on seed 1. The faults are injected in
-       batches of at most eight hypotheses, so the long batch of the
-       failing case is not run.
+       against 2,000 cycles in batches of at most eight hypotheses and
+       check the next job against the model, with 294 cycles at most on
+       seed 1. ``ras_long_batch`` of the same target runs the failing case
+       in a batch of 64 hypotheses of A = 140 at AL 8 and 16. A bit-memory
+       double error and a watchdog expiry on hypothesis 0 post after 596
+       and 11 cycles, and SLVERR on the next batch's descriptor read
+       posts that batch's status after 17 cycles, each more than 8,000
+       cycles before the long batch's status. The other hypotheses equal
+       the model and the next job passes. All pass.
    * - 2
      - A batch that fails validation or its candidate-table read while its
        LLRs stream either stalls the port or lends its LLRs to the next
@@ -82,8 +87,10 @@ First review
        per-slot state.
      - ``overlap`` (``make test-top_main``) runs two batches back to back,
        then again with a deadline on the older one, and the scoreboard
-       fails any missing, repeated or stray record. Passes. The test prints
-       but does not assert that the two batches decode at the same time.
+       fails any missing, repeated or stray record. The first run also
+       fails unless a hypothesis is dispatched while a hypothesis of the
+       other batch slot has yet to return its result. Passes, with 7 such
+       dispatches on seed 1.
    * - 7
      - When four paths keep both children and four die, the next write needs
        eight allocations from four free slots.

@@ -170,9 +170,12 @@ Every group is in ``make test`` and in the coverage run of CI, on seed 1.
      - passes
    * - ``overlap``
      - Two open batches of 64 and 32 hypotheses streamed back to back, then
-       again with a 3,000-cycle deadline on the older one.
+       again with a 3,000-cycle deadline on the older one. The first run
+       fails unless some dispatch, seen by the engine probe of the
+       performance tests, comes while a hypothesis of the other batch slot
+       has yet to return its result.
      - row 6
-     - passes
+     - passes, 7 such dispatches on seed 1
    * - ``illegal``
      - One illegal batch per rule, plus CAND_COUNT 0 and a misaligned
        RESULT_ADDR, each streamed and followed by a good batch. No record is
@@ -823,6 +826,24 @@ Tests
        on the search interface of fth_llr through probes.
      - Design review, "Review of the sub-banks"
      - passes on seed 1
+   * - ``ras_long_batch``
+     - Three batches of 64 hypotheses of A = 140 at AL 8 and AL 16
+       (N = 512). In the first, hypothesis 0 takes a double flip in its
+       frame's bit memory. In the second, its engine's program stream is
+       held until its watchdog expires. Engine 0 alone is enabled until it
+       takes hypothesis 0, and all four after that. Only hypothesis 0
+       fails, with one log entry that names it, the error posts within
+       2,000 cycles, every other hypothesis equals the model, and the batch
+       writes records after the error has posted. In the third, once the
+       long batch has written a record, the next batch's descriptor read
+       returns SLVERR. That batch's JOB_AXI_ERROR status must post within
+       2,000 cycles and before the long batch's status, and the long batch
+       ends JOB_OK. The next job matches the model after each case.
+     - row 1
+     - passes on seed 1, and run alone on seeds 2 and 3. On seed 1 the bit
+       memory error posts after 596 cycles, the watchdog expiry after 11
+       and the SLVERR after 17, and the test takes 37,815 cycles (about
+       37 s of wall time when run alone)
 
 Results
 ^^^^^^^
