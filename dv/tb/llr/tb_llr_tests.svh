@@ -1,8 +1,9 @@
 // TESTS
 class tb_llr_tests;
-  // Longest load, request to last beat, with four engines on one bank, is
-  // LOAD_BOUND of fth_llr_pkg. The read order gives no bound of its own, so
-  // the limit is the latency budget of the top level.
+  // Longest load, request to last beat, with four engines on one bank. The
+  // read order gives no bound of its own, so the limit is the latency budget
+  // of the top level, as in fth_llr_pkg.
+  localparam longint LOAD_BOUND = longint'(fth_llr_pkg::LOAD_BOUND);
 
   tb_env env;
   tb_llr_vif vif;
