@@ -1015,14 +1015,19 @@ the beat leaves in ``t + 4``. A load alone therefore takes 37 cycles from
 request to last beat at N = 512.
 
 The staging write of the next cycle is known one cycle ahead, and its
-sub-bank is left free. The ports take the other sub-banks of their bank in
-an order that rotates every cycle, and the choice is registered (see
-Synthesis). Each port reads for itself, so sibling loads that ask in one
-cycle read the same words in turn rather than share them, and a load no
-longer waits for siblings to gather. The words of one code visit the
-sub-banks in the same order for every candidate, so four loads asked in one
-cycle start on one sub-bank and spread out over the first few cycles. Loads
-of one bank never meet the writes of the other.
+sub-bank is left free. The ports then choose one after another, each from
+the sub-banks that are still free, with the latest load first. A load is
+late by the cycles since its request less the index of its oldest waiting
+sub-block, which is the sub-block that a load alone would read in that
+cycle. Loads that are equally late go in the order of a turn that rotates
+every cycle. The order is worked out in one cycle and used in the next, so
+that no comparison of lateness lies in front of the read choice, and the
+choice itself is registered (see Synthesis). Each port reads for itself, so
+sibling loads that ask in one cycle read the same words in turn rather than
+share them, and a load never waits for siblings to gather. The words of one
+code visit the sub-banks in the same order for every candidate, so four
+loads asked in one cycle start on one sub-bank and spread out over the first
+few cycles. Loads of one bank never meet the writes of the other.
 
 Each sub-bank has its own SECDED check, and a load takes the data and the
 error flags of the sub-bank that it read. An uncorrectable error in a bank
@@ -1034,94 +1039,59 @@ candidate's event ``CAND_MEM_ERROR``.
 Load time bound
 ~~~~~~~~~~~~~~~
 
-A load alone reads one word a cycle from the cycle after its request. At
-N = 512 its 32nd read comes 32 cycles after the request and its last beat
-four cycles later, 37 cycles counting both ends. A load falls behind only
-in a cycle in which no waiting sub-block of its window has a free sub-bank.
-The staging write holds at most one sub-bank, and each port ahead in the
-turn at most one more.
+A load alone reads sub-block ``i`` in cycle ``r + 1 + i`` of a request in
+cycle ``r``, and we call a read that comes later late by the difference.
+Sub-blocks leave the window in order, one a cycle, and each leaves three
+cycles after its read at the earliest. A load of the largest candidate
+(N = 512, 32 reads) therefore ends ``37 + D`` cycles after its request,
+counting both ends, where ``D`` is the lateness of its latest read. A read
+ahead of the oldest waiting sub-block is never later than that sub-block, so
+``D`` is at most the largest lateness that the load reaches. The budget
+below is a lateness of 24.
 
-We derive the bound for the largest candidate (AL 8 or 16, N = 512, 32
-reads) from two rules of the RTL:
+The order guarantees the following for any mix of codes and any stream.
 
-- The turn moves on every cycle, so a port is first in every fourth cycle
-  (its own turn). Only the staging write can hold a sub-bank ahead of it
-  then, and the port reads its oldest waiting sub-block, or the next one if
-  the write holds that sub-bank.
-- Writes go to consecutive words of a candidate, so within a candidate a
-  sub-bank comes round after eight writes. After a candidate ends, or is
-  cut short by a new index at the cost of a cycle of the stream, the next
-  one writes from word 0, or for AL 8 and 16 only after at least 22 staged
-  beats. Sub-bank ``b`` then comes round after at least ``b + 1`` writes,
-  and idle cycles only lengthen the gap. Sub-bank 6 is therefore written at
-  least 7 cycles apart and sub-bank 7 at least 8 apart, in any stream, so
-  the write never holds either of them on two own turns of a port in a
-  row.
+- The load that was latest in the previous cycle chooses first, and only
+  the staging write is ahead of it. It reads its oldest waiting sub-block,
+  or another sub-block of its window if the write holds that sub-bank.
+- The write never holds one sub-bank in two consecutive cycles
+  (``a_write_moves``). Consecutive writes go to consecutive words of a
+  candidate, a candidate ends on a word that is not in sub-bank 0, and a
+  candidate cut short costs a cycle of the stream before the next one
+  starts at word 0. The latest load therefore reads its oldest waiting
+  sub-block at least every other cycle while it stays the latest.
+- A load whose oldest waiting sub-block is not read becomes one cycle later,
+  so a load that loses reads while the others keep pace moves up the order
+  until it chooses first.
 
-Nothing in these rules stops each port ahead from taking, in the three
-other cycles of four, the sub-bank that the load waits for. The worst order
-is therefore as follows. The load is asked in its own turn, so it is last
-in the next cycle, when its first sub-block waits, and first again four
-cycles after the request. The three other loads take its sub-banks in every
-cycle between, so it reads once every four cycles and its 32nd read comes
-4 + 4 x 31 = 128 cycles after the request. The write cannot cost it a read
-before the end, because the window always holds another waiting sub-block
-in another sub-bank. At the end the last sub-block (word 31, sub-bank 7)
-waits alone, and the write can hold sub-bank 7 on one own turn, which costs
-four more cycles. The last beat leaves four cycles after the last read, so
-a load of the largest candidate ends within 137 cycles of its request. The
-argument holds for any mix of codes in the other ports and for any stream,
-including one with bad candidates.
+These rules do not bound ``D`` on their own, and we derive no bound from
+the RTL. The latest load keeps pace, but loads that are equally late can
+fall behind together. Natural sub-blocks 8 to 15 of an N = 512 code sit in
+even sub-banks and 16 to 23 in odd ones, so four loads in step want the same
+four sub-banks, and in a cycle in which the write takes one of them, one
+load reads nothing. A load that has read ahead of a waiting sub-block also
+has fewer sub-banks left in its window to choose from. A bound would have to
+count these cycles over the life of a load, and we have no short argument
+that does.
 
-The latency budget of the top level leaves a load much less. Dispatch to
-result must stay within 900 cycles, and ``perf_latency`` (``make
-test-top_perf``) measured 879 with 40-cycle loads, so a load may take up to
-900 - 879 + 40 = 61 cycles (LOAD_BOUND of the unit test). The read
-allocation alone therefore does not keep a load inside the budget, and a
-137-cycle load in ``perf_latency`` would give 976 cycles from dispatch to
-result. The loads that we see stay far below the bound because the other
-loads cannot do what the argument allows. Each reads its own sub-blocks oldest first,
-each word once, and its window of eight limits how far it runs ahead, so
-the three of them cannot keep taking the sub-banks of one load. We have no
-short argument that uses these limits, and the unit test therefore holds
-loads to LOAD_BOUND, not to a derived bound.
-
-A bounded proof was not practical. We tried a harness of ``fth_llr_load``
-with four N = 512 loads and a free well-formed stream, with port 0 held to
-48 cycles. abc ``bmc3`` cleared the first 49 cycles in 5 seconds and had
-not finished cycle 50, the first at which a 49-cycle load can end, after 23
-minutes. A useful depth is about 100 cycles (a bound of about 50 plus one
-earlier load of every other port). abc ``pdr`` did not close the property
-either and was stopped after 40 minutes. We therefore added no formal task
-for the load time.
+``LOAD_BOUND`` in ``fth_llr_pkg`` (61 cycles) is therefore the budget and
+not a derived bound. Dispatch to result must stay within 900 cycles, and
+``perf_latency`` (``make test-top_perf``) measured 879 with 40-cycle loads,
+so a load may take 900 - 879 + 40 = 61 cycles. ``a_load_bound`` at the end
+of ``fth_llr_load`` fails any load that takes longer, in every simulation
+that contains the unit, and the missing bound stands in the known issues.
+No formal proof of the load time was run.
 
 Two directed phases of the unit test drive the orders that come closest:
 
-- Write clash (48 cycles, the worst load that we have found). At N = 512
-  natural sub-blocks 8 to 15 come from even interleaved sub-blocks and 16
-  to 23 from odd ones, so four windows in step want only even and then
-  only odd sub-banks. Where the AL 4 candidate ends and the AL 1 candidate
-  starts, sub-bank 1 is written on two own turns of port 1 in a row while
-  its sub-block 16 (word 9) waits, and the other loads take sub-bank 1 in
-  the cycles between.
-- Turn order (45 cycles). It follows the order of the argument as far as
-  real loads can. The four loads are asked in one cycle, in the own turn
-  of port 0, so all four windows want the same sub-banks and port 0 comes
-  last in the cycle after. Among the writes of an AL 1 and an AL 4
-  candidate, one takes sub-bank 0 on the own turn in which sub-block 8 of
-  port 0 waits. The load ends 92 cycles short of the bound, because each
-  other load reads a sub-bank once and moves on.
-
-We also looked at read priority by load age in place of the rotating turn.
-The order can be registered a cycle ahead like the turn, so timing is not
-the obstacle. The oldest load loses a read only to the staging write. Writes
-never hold one sub-bank two cycles running, so a sub-block that the oldest
-load skips is read in the next cycle, and that load ends at most one cycle
-late. The argument does not carry over to the younger loads. In sub-blocks
-8 to 23 an older load comes back to a sub-bank every four reads, so three
-older loads and the write can keep a sub-bank busy for many cycles in turn,
-and the youngest load is limited only by the older ones moving on. We kept
-the rotating turn, which spreads the losses over the ports.
+- Write clash. At N = 512 four windows in step want only even and then
+  only odd sub-banks. Where an AL 4 candidate ends and an AL 1 candidate
+  starts, the write takes sub-bank 1 twice, four cycles apart, while
+  sub-block 16 (word 9) of port 1 waits.
+- Turn order. Four loads in step are asked in one cycle. They are equally
+  late, so the turn decides their order, and one write of an AL 1 and an
+  AL 4 candidate takes sub-bank 0 in a cycle in which sub-block 8 of
+  port 0 waits.
 
 Search interface
 ~~~~~~~~~~~~~~~~
@@ -1257,8 +1227,9 @@ The rate and level order phases fail unless every batch takes exactly one
 beat a cycle from its first beat to its last. The rate, level order, four
 loads, write clash, turn order and random four loads phases fail if any
 load takes more than LOAD_BOUND cycles from request to last beat (see Load
-time bound). The write clash and turn order phases also fail unless the
-writes of bank 0 land in the cycles of their string.
+time bound), and ``a_load_bound`` fails a load of any phase that does. The
+write clash and turn order phases also fail unless the writes of bank 0
+land in the cycles of their string.
 
 ======================================  ========================================
 result                                  value
@@ -1266,7 +1237,7 @@ result                                  value
 ingest at every level and in every      1.000 beats a cycle
 level order, engines loading the bank
 being filled or the other bank
-loads that end during a same-bank       36.6, 36.0, 36.3, 39.4 and 38.1 cycles
+loads that end during a same-bank       37.0, 36.1, 36.4, 39.6 and 38.2 cycles
 ingest, request to last beat, average   at AL 1, 2, 4, 8 and 16
 load alone, request to last beat        37 cycles at N = 512, 34 at N = 128
                                         and 256
@@ -1275,21 +1246,21 @@ four loads of four candidates of one    37 cycles at most asked in
 bank, bank idle                         consecutive cycles, 40 in one cycle
 the same while the bank fills, 27       42 cycles at most asked in consecutive
 rounds                                  cycles, 43 in one cycle
-longest load of the rate phase          44 cycles (N = 512)
-longest load of the level order phase   43 cycles
-write clash, ports 0 to 3               40, 48, 39 and 40 cycles, 48 at most
+longest load of the rate phase          41 cycles (N = 512)
+longest load of the level order phase   41 cycles
+write clash, ports 0 to 3               40, 41, 40 and 40 cycles, 42 at most
                                         over the 20 rounds
-turn order, ports 0 to 3                45, 39, 40 and 40 cycles, 45 at most
-                                        over the 20 rounds (bound 137)
-longest load of the random four loads   41 cycles (184 rounds)
+turn order, ports 0 to 3                41, 41, 40 and 40 cycles, 42 at most
+                                        over the 20 rounds
+longest load of the random four loads   40 cycles (197 rounds)
 phase
 ======================================  ========================================
 
-Seeds 1 to 8 pass. The longest load of any of them is 48 cycles, in the
-write clash phase. The turn order phase reaches 45 cycles with every seed,
-and outside these two phases the longest load is 44 cycles. The random four
-loads phase reaches 41 or 42 cycles with every seed, so the directed cases
-are the ones that find the worst loads.
+Seeds 1 to 8 pass. The longest load of any of them is 43 cycles, reached
+by four loads asked in one cycle while the bank fills (every seed) and in
+the level order phase (seed 7). The write clash and turn order phases reach
+42 cycles with every seed, and the random four loads phase 40 or 41.
+
 Before the sub-banks, loads took turns on one read a bank a cycle and waited
 four cycles to gather siblings, and loads that ended during a same-bank ingest
 took 120 to 149 cycles on average. A load alone took 40 cycles. The staging
@@ -1359,20 +1330,21 @@ left to the placed design) gives these figures.
 ==================================  ======================================
 result                              value
 ==================================  ======================================
-standard cells                      80,897
+standard cells                      82,691
 macros                              16 fakeram7_256x256 (sub-banks) and 3
                                     fakeregfile_32x46 (accumulator)
-area                                55,108.9 um2, 10,114.5 in cells
-worst setup slack, slow corner      +0.276 ns, no failing endpoint, 43
+area                                55,280.2 um2, 10,285.7 in cells
+worst setup slack, slow corner      +0.277 ns, no failing endpoint, 63
                                     endpoints under 0.3 ns
 worst path                          ``u_load.head_r`` through the read
                                     choice of the four ports to
-                                    ``u_load.o_rd_addr``, 45 cells
+                                    ``u_load.o_rd_addr``, 43 cells
 ==================================  ======================================
 
-An earlier run on the RTL before the declarations of ``fth_llr_load`` were
-regrouped gave 81,134 cells and +0.356 ns with no endpoint under 0.3 ns. We
-did not look into the difference.
+All 63 endpoints under 0.3 ns are read addresses reached from ``head_r``
+through the read choice. The choice order takes its lateness from the same
+window state but ends in ``order_r``, a cycle ahead, and none of its paths
+is among them.
 
 Before the sub-banks and the single accumulator the unit had 37,913 cells,
 16 fakeram7_256x256 and 6 fakeregfile_32x46 macros and 50,278.5 um2

@@ -312,18 +312,17 @@ that rule. The faults below were shown.
        allows. No bound had been derived. The top level still holds
        (879 - 40 + 48 = 887 cycles).
      - medium
-     - Not fixed in the RTL. The read turn and the write rules bound a
-       load of an AL 8 or AL 16 candidate to 137 cycles (design notes,
-       "Load time bound"), above the 61 cycles that the latency budget of
-       the top level leaves (900 - 879 + 40). No tighter bound has been
-       derived, so the allocation is not shown to meet the budget and the
-       case stays open. ``tb_llr`` holds every load to 61 cycles, a budget
-       and not a bound. Read priority by load age bounds the oldest load
-       but not the younger ones, so the rotating turn stays. A bounded
-       proof did not reach a useful depth.
-     - ``tb_llr`` write-clash phase (the case above, 48 cycles at most),
-       turn-order phase (the order of the bound, 45 cycles at most) and
-       random four-load phase, all passing on seeds 1 to 8, and ``tb_top``
+     - Not closed by a bound. The read order puts the latest load first
+       (design notes, "Load time bound"), so a load that loses reads moves
+       up the order, and the worst load found is 43 cycles. No bound is
+       derived from the RTL, so the allocation is not shown to meet the 61
+       cycles that the latency budget of the top level leaves
+       (900 - 879 + 40), and the case stays open. ``a_load_bound`` holds
+       every load to 61 cycles in every simulation, a budget and not a
+       bound.
+     - ``tb_llr`` write-clash phase (the case above) and turn-order phase,
+       42 cycles at most each, and random four-load phase, all passing on
+       seeds 1 to 8, ``a_load_bound`` in every simulation, and ``tb_top``
        test ``perf_load_contention``.
    * - D2
      - The notes said that an uncorrectable error in a bank word can touch

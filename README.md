@@ -138,8 +138,8 @@ seed 1.
 | LLR ingest at AL 1, 2, 4, 8 and 16 and in batches of mixed levels, four engines loading from the bank being filled | 1 beat per cycle | 1.000 beats per cycle | `make test-llr` |
 | LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
 | LLR ingest at the top level, levels falling and rising within a batch, engines loading | 1 beat per cycle after the first beat of a batch | 1.000 beats per cycle in all 8 batches | `make test-top_main` (ingest_levels) |
-| engine load, request to last beat, four loads of four candidates of one bank | 61 cycles, the budget that keeps dispatch to result within 900 (900 - 879 + 40) | 48 cycles at most over seeds 1 to 8 | `make test-llr` |
-| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 cycles landed, 880 to 882 while the bank fills, 878 to 879 with the program compiled | `make test-top_load` (perf_load_contention) |
+| engine load, request to last beat, four loads of four candidates of one bank | 61 cycles, the budget that keeps dispatch to result within 900 (900 - 879 + 40) | 43 cycles at most over seeds 1 to 8 | `make test-llr` |
+| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 cycles landed, 878 to 882 while the bank fills, 878 to 879 with the program compiled | `make test-top_load` (perf_load_contention) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
 | doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
@@ -235,13 +235,12 @@ today's RTL. Its results:
   frame now waits for the older one's idle cycles on the macros, and the
   cost has not been won back. The worst mixed batch got faster (7,294
   cycles, 7,476 before).
-- The read allocation of fth_llr bounds an engine load of an AL 8 or AL 16
-  candidate only to 137 cycles (Fathom-SCL design notes, "Load time
-  bound"), above the 61 cycles that the top-level latency budget leaves, so
-  the 900-cycle target is not shown to hold while four engines load from
-  one bank. `tb_llr` holds every load to 61 cycles (`make test-llr`). The
-  worst load found is 48 cycles, in the write clash case, and the
-  worst-order case of the bound reaches 45.
+- No bound on the time of an engine load follows from the read order of
+  fth_llr (Fathom-SCL design notes, "Load time bound"), so the 900-cycle
+  target is not shown to hold while four engines load from one bank. The
+  61 cycles that the top-level latency budget leaves are checked for every
+  load in every simulation (`a_load_bound` of `fth_llr_load`). The worst
+  load found is 43 cycles (`make test-llr`, seeds 1 to 8).
 - A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
   two-core machine. The run before last passed in 52 minutes on eight
   cores shared with layout and simulation jobs and used 158 minutes of
