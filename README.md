@@ -133,7 +133,7 @@ seed 1.
 | dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 872 cycles (engine), 876 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
 | dispatch to result, N = 512, K = 164, idle engine joined by a second decode 2 to 402 cycles later | 900 cycles | 872 to 879 cycles | `make test-engine` (older_latency) |
 | 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,791 cycles decoding while LLRs arrive, 9,513 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
-| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,294 cycles | `make test-top_perf` (perf_mixed) |
+| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,323 cycles | `make test-top_perf` (perf_mixed) |
 | instruction-supply stalls in the engine-bound run | none stated | 7.9 % of frame cycles | `make test-top_perf` (perf_supply) |
 | LLR ingest at AL 1, 2, 4, 8 and 16 and in batches of mixed levels, four engines loading from the bank being filled | 1 beat per cycle | 1.000 beats per cycle | `make test-llr` |
 | LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
@@ -218,10 +218,10 @@ today's RTL. Its results:
   the proof size only, and the own logic of fth_pe and of fth_llr in no run
   at all. All of it is timed before placement (`make synth`).
 - The load ports of fth_llr at their shipped window fail setup by
-  0.079 ns before placement in a run of their own (`make synth
-  DESIGN=fth_llr_load`, 144 endpoints, all from `i_wr_next`), because the
+  0.021 ns before placement in a run of their own (`make synth
+  DESIGN=fth_llr_load`, 120 endpoints, all from `i_wr_next`), because the
   port budget gives 0.25 of the period to the register and gate in front
-  of that port. The whole unit meets with 0.276 ns (`make synth
+  of that port. The whole unit meets with 0.277 ns (`make synth
   DESIGN=fth_llr`).
 - A path split between two layout runs with logic on both sides of the
   boundary is timed only before placement, because each run gives 0.75 of
