@@ -326,16 +326,18 @@ SRCH_ABORT and the deadline across that beat and passes.
        load ends after 48 cycles. No bound had been derived. The top level
        still holds (879 - 40 + 48 = 887 cycles).
      - medium
-     - Not fixed in the RTL. The read turn and the write rules bound a
-       load of an AL 8 or AL 16 candidate to 137 cycles (design notes,
-       "Load time bound"), above the 61 cycles that the top-level latency
-       budget leaves (900 - 879 + 40), so the case stays open and is a
-       known issue of the release. Read priority by load age bounds only
-       the oldest load, and a bounded proof did not reach a useful depth.
-     - The write-clash phase (48 cycles at most), turn-order phase (45) and
-       random four-load phase of ``make test-llr``, which hold every load
-       to 61 cycles, a budget and not a bound. ``perf_load_contention`` of
-       ``make test-top_load``. Pass on seeds 1 to 8.
+     - Not closed by a bound. The read order puts the latest load first
+       (design notes, "Load time bound"), so a load that loses reads moves
+       up the order, and the worst load found is 43 cycles. No bound is
+       derived from the RTL, so the allocation is not shown to meet the 61
+       cycles that the latency budget of the top level leaves
+       (900 - 879 + 40), and the case stays open as a known issue of the
+       release. ``a_load_bound`` holds every load to 61 cycles in every
+       simulation, a budget and not a bound.
+     - The write-clash phase and turn-order phase of ``make test-llr``,
+       42 cycles at most each, and its random four-load phase, all passing
+       on seeds 1 to 8. ``a_load_bound`` in every simulation.
+       ``perf_load_contention`` of ``make test-top_load``.
    * - D2
      - The notes said that an uncorrectable error in a bank word can touch
        four beats at N = 128. At most three beats take from one word (two

@@ -97,14 +97,14 @@ seed 1.
 |---|---|---|---|
 | dispatch to result, N = 512, K = 164, idle engine | 900 cycles | 872 cycles (engine), 876 cycles (top level, A = 140 at AL 8 and 16) | `make test-engine` (latency), `make test-top_perf` (perf_latency) |
 | dispatch to result, N = 512, K = 164, idle engine joined by a second decode 2 to 402 cycles later | 900 cycles | 872 to 879 cycles | `make test-engine` (older_latency) |
-| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,791 cycles decoding while LLRs arrive, 9,513 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
-| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,294 cycles | `make test-top_perf` (perf_mixed) |
+| 64 hypotheses of N = 512, A = 140 after the last LLR | 16,000 cycles | 4,792 cycles decoding while LLRs arrive, 9,513 cycles with every LLR landed first | `make test-top_main` (throughput), `make test-top_perf` (perf_engine_bound) |
+| worst mixed batch (16 programs, cold store) after the last LLR | 16,000 cycles | 7,323 cycles | `make test-top_perf` (perf_mixed) |
 | instruction-supply stalls in the engine-bound run | none stated | 7.9 % of frame cycles | `make test-top_perf` (perf_supply) |
 | LLR ingest at AL 1, 2, 4, 8 and 16 and in batches of mixed levels, four engines loading from the bank being filled | 1 beat per cycle | 1.000 beats per cycle | `make test-llr` |
 | LLR ingest at the top level, AL 1, 2, 4, 8 and 16, engines loading the bank being filled | 1 beat per cycle | 100 % of cycles in both batches at every level | `make test-top_main` (ingest_rate) |
 | LLR ingest at the top level, levels falling and rising within a batch, engines loading | 1 beat per cycle after the first beat of a batch | 1.000 beats per cycle in all 8 batches | `make test-top_main` (ingest_levels) |
-| engine load, request to last beat, four loads of four candidates of one bank | 61 cycles, the budget that keeps dispatch to result within 900 (900 - 879 + 40) | 48 cycles at most over seeds 1 to 8 | `make test-llr` |
-| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 cycles landed, 880 to 882 while the bank fills, 878 to 879 with the program compiled | `make test-top_load` (perf_load_contention) |
+| engine load, request to last beat, four loads of four candidates of one bank | 61 cycles, the budget that keeps dispatch to result within 900 (900 - 879 + 40) | 43 cycles at most over seeds 1 to 8 | `make test-llr` |
+| dispatch to result, four idle engines loading four AL 8 and AL 16 candidates of one bank | 900 cycles | 876 cycles landed, 878 to 882 while the bank fills, 878 to 879 with the program compiled | `make test-top_load` (perf_load_contention) |
 | encoder core rate within a frame | 64 bits per cycle | 64.0 bits per cycle | `make test-enc` |
 | coded bits per cycle, back-to-back frames of E = 8,192 | 16, the design target | 31.4 | `make test-top_enc` (enc_throughput) |
 | doorbell to last beat, N = 1,024, E = 8,192 | none stated | 430 cycles | `make test-top_enc` (enc_throughput) |
@@ -219,10 +219,10 @@ in the release notes (Fathom-SCL release 1.0, "Known issues").
   the proof size only, and the own logic of fth_pe and of fth_llr in no run
   at all. All of it is timed before placement (`make synth`).
   This is a sign-off gap, not a data fault.
-- The load ports of fth_llr fail setup by 0.079 ns in a run of their own
+- The load ports of fth_llr fail setup by 0.021 ns in a run of their own
   (`make synth DESIGN=fth_llr_load`), because of that run's port budget.
-  The whole unit meets (`make synth DESIGN=fth_llr`), so no path of the
-  shipped design is known to fail.
+  The whole unit meets (`make synth DESIGN=fth_llr`, +0.277 ns), so no path
+  of the shipped design is known to fail.
 - A path split between two layout runs with logic on both sides is timed
   only before placement (Fathom-SCL design notes, "Port budget"). This is a
   sign-off gap, not a data fault.
@@ -231,15 +231,13 @@ in the release notes (Fathom-SCL release 1.0, "Known issues").
 - With the older frame first, the engine-bound runs are slower but far
   inside their 16,000 cycles (9,513 cycles in perf_engine_bound, 9,220
   before). Only the timing of results changes.
-- The read allocation of fth_llr bounds an engine load of an AL 8 or AL 16
-  candidate only to 137 cycles (Fathom-SCL design notes, "Load time
-  bound"), above the 61 cycles that the top-level latency budget leaves, so
-  the 900-cycle target is not shown to hold while four engines load from
-  one bank. `tb_llr` holds every load to 61 cycles (`make test-llr`). The
-  worst load found is 48 cycles, in the write clash case, and the
-  worst-order case of the bound reaches 45.
-  A long load delays a result and does not change it, and every load ends
-  within the bound, so it cannot hang the block.
+- No bound on the time of an engine load follows from the read order of
+  fth_llr (Fathom-SCL design notes, "Load time bound"), so the 900-cycle
+  target is not shown to hold while four engines load from one bank. The
+  61 cycles that the latency budget leaves are asserted for every load in
+  every simulation (`a_load_bound` of `fth_llr_load`), and the worst load
+  found is 43 cycles (`make test-llr`, seeds 1 to 8). A long load delays a
+  result and does not change it.
 - A CI run (`.ci/run`) is not shown to stay well inside 120 minutes on a
   two-core machine. The run before last passed in 52 minutes on eight
   cores shared with layout and simulation jobs and used 158 minutes of
