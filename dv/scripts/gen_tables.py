@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write rtl/pkg/fth_tables_pkg.sv from the tables of py3gpp."""
+"""Write rtl/pkg/fth_tables_pkg.sv and rtl/pkg/fth_pbch_tables_pkg.sv from py3gpp."""
 
 import argparse
 import importlib.metadata
@@ -15,6 +15,7 @@ from py3gpp.nrRateMatchPolar import subblock_interleaving
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 DEFAULT_OUT = os.path.join(ROOT, "rtl", "pkg", "fth_tables_pkg.sv")
+DEFAULT_PBCH_OUT = os.path.join(ROOT, "rtl", "pkg", "fth_pbch_tables_pkg.sv")
 PER_LINE = 8
 
 
@@ -102,20 +103,200 @@ def render(version):
     return "\n".join(out)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", default=DEFAULT_OUT)
-    args = parser.parse_args()
+# PBCH TABLES
+# The PBCH rules live in gen_pbch.py, which imports this file, so it is
+# imported here only when the PBCH package is written.
 
-    text = render(importlib.metadata.version("py3gpp"))
-    with open(args.out, "w", encoding="ascii") as handle:
+
+def pbch_sequence_rows(pbch):
+    """Sequence bits 0 to 4M - 1 after the offset of 1,600, split into the part
+    of cell ID 0 and one column per cell ID bit. The sequence is linear in
+    c_init, so the columns are sequence(2^b) XOR sequence(0)."""
+    length = 4 * max(pbch.scrambling_offset_step(l_max) for l_max in pbch.L_MAX_VALUES)
+    base = pbch.gold_sequence(0, length)
+    columns = [pbch.gold_sequence(1 << b, length) ^ base for b in range(PBCH_CELL_BITS)]
+    rows = [sum(int(columns[b][n]) << b for b in range(PBCH_CELL_BITS)) for n in range(length)]
+    return base, rows
+
+
+PBCH_CELL_BITS = 10
+PBCH_LMAX_CODES = (4, 8, 64)
+PBCH_SCR_SKIP = 31
+
+
+def pbch_scrambling_index(pbch):
+    """For each L_max code and payload position, its index within one offset's
+    run of the sequence, or PBCH_SCR_SKIP when the position is not scrambled."""
+    table = []
+    for l_max in PBCH_LMAX_CODES:
+        skipped = pbch.unscrambled_positions(l_max)
+        row = []
+        index = 0
+        for i in range(pbch.PAYLOAD_BITS):
+            if i in skipped:
+                row.append(PBCH_SCR_SKIP)
+            else:
+                row.append(index)
+                index += 1
+        table.append(row)
+    return table
+
+
+def pbch_units(pbch):
+    """enc(e_i) in stored order as 32 words of 16 bits, lane k in bit k."""
+    units = []
+    for i in range(pbch.PAYLOAD_BITS):
+        unit = np.zeros(pbch.PAYLOAD_BITS, dtype=np.uint8)
+        unit[i] = 1
+        stored = pbch.encode_payload(unit)["stored"]
+        units.append([sum(int(stored[16 * w + k]) << k for k in range(16))
+                      for w in range(pbch.N_SIZE // 16)])
+    return units
+
+
+def pbch_timing_positions(pbch):
+    # Weight 2^k of p: half-frame bit, then SFN bits 0, 1 and 2
+    slots = [pbch.SLOT_HALF_FRAME] + [pbch.SLOT_SFN_LSB[bit] for bit in (0, 1, 2)]
+    return [int(pbch.PAYLOAD_PATTERN[j]) for j in slots]
+
+
+def pbch_check(pbch, tables, rng):
+    """The tables against the generator's own chain, as the RTL uses them."""
+    units, tpos, scr, steps, base, rows = tables
+    length = len(rows)
+    for _ in range(40):
+        cell_id = int(rng.integers(0, 1008))
+        sequence = [int(base[n]) ^ (bin(rows[n] & cell_id).count("1") & 1) for n in range(length)]
+        if sequence != pbch.gold_sequence(cell_id, length).tolist():
+            sys.exit(f"gen_tables: PBCH sequence rows differ, cell {cell_id}")
+        for code, l_max in enumerate(PBCH_LMAX_CODES):
+            for offset in range(4):
+                mask = [0 if scr[code][i] == PBCH_SCR_SKIP else sequence[offset * steps[code] + scr[code][i]]
+                        for i in range(pbch.PAYLOAD_BITS)]
+                if mask != pbch.payload_scrambling(cell_id, l_max, offset).tolist():
+                    sys.exit(f"gen_tables: PBCH mask differs, cell {cell_id} L_max {l_max}")
+        payload = rng.integers(0, 2, pbch.PAYLOAD_BITS).astype(np.uint8)
+        words = [0] * len(units[0])
+        for i in np.nonzero(payload)[0]:
+            words = [a ^ b for a, b in zip(words, units[i])]
+        stored = pbch.encode_payload(payload)["stored"]
+        if words != [sum(int(stored[16 * w + k]) << k for k in range(16)) for w in range(len(words))]:
+            sys.exit("gen_tables: PBCH unit codewords do not add up to a burst")
+    for k, position in enumerate(tpos):
+        if k == 0:
+            expected = pbch.PAYLOAD_PATTERN[pbch.SLOT_HALF_FRAME]
+        else:
+            expected = pbch.PAYLOAD_PATTERN[pbch.SLOT_SFN_LSB[k - 1]]
+        if position != expected:
+            sys.exit("gen_tables: PBCH timing positions differ")
+
+
+def render_pbch(version):
+    import gen_pbch as pbch
+
+    units = pbch_units(pbch)
+    tpos = pbch_timing_positions(pbch)
+    scr = pbch_scrambling_index(pbch)
+    steps = [pbch.scrambling_offset_step(l_max) for l_max in PBCH_LMAX_CODES]
+    base, rows = pbch_sequence_rows(pbch)
+    pbch_check(pbch, (units, tpos, scr, steps, base, rows), np.random.default_rng(1))
+    offsets = [pbch.offset_index_of(x // 2) for x in range(pbch.TTI_HALF_FRAMES)]
+    length = len(rows)
+    base_value = sum(int(base[n]) << n for n in range(length))
+    out = [
+        f"// Generated by dv/scripts/gen_tables.py from gen_pbch.py and py3gpp {version}, do not edit.",
+        "package fth_pbch_tables_pkg;",
+        "",
+        "  // UNIT CODEWORDS",
+        "  // PBCH_UNIT[i][w] is word w of the stored-order codeword of payload bit",
+        "  // i alone, stored position 16w + k in bit k.",
+        "  localparam logic [15:0] PBCH_UNIT[32][32] = '{",
+        "      // verilog_format: off",
+    ]
+    for i, row in enumerate(units):
+        out.append("      '{")
+        for start in range(0, len(row), PER_LINE):
+            group = ", ".join(f"16'h{v:04x}" for v in row[start:start + PER_LINE])
+            last = start + PER_LINE >= len(row)
+            out.append(f"        {group}{'' if last else ','}")
+        out.append("      }" + ("" if i == len(units) - 1 else ","))
+    out += [
+        "      // verilog_format: on",
+        "  };",
+        "",
+        "  // TIMING BITS",
+        "  // Payload position of the bit of weight 2^k in p: half-frame bit, then",
+        "  // SFN bits 0, 1 and 2.",
+        "  localparam logic [4:0] PBCH_TPOS[4] = '{",
+        *array_lines(tpos, 5),
+        "  };",
+        "",
+        "  // SCRAMBLING OFFSET v OF EACH POSITION p",
+        "  localparam logic [1:0] PBCH_V[16] = '{",
+        *array_lines(offsets, 2),
+        "  };",
+        "",
+        "  // PAYLOAD INTERLEAVER (position of payload bit a-bar i)",
+        "  localparam logic [4:0] PBCH_ILV[32] = '{",
+        *array_lines([int(v) for v in pbch.PAYLOAD_POSITION], 5),
+        "  };",
+        "",
+        "  // SCRAMBLING",
+        "  // Per LMAX code, the index of each payload position in the run of one",
+        f"  // offset, or {PBCH_SCR_SKIP} when the position is not scrambled. Offset v starts at",
+        "  // sequence bit v x PBCH_SCR_STEP.",
+        f"  localparam logic [4:0] PBCH_SCR_SKIP = 5'd{PBCH_SCR_SKIP};",
+        "  localparam logic [4:0] PBCH_SCR[3][32] = '{",
+        "      // verilog_format: off",
+    ]
+    for code, row in enumerate(scr):
+        out.append("      '{")
+        for start in range(0, len(row), PER_LINE):
+            group = ", ".join(f"5'd{v}" for v in row[start:start + PER_LINE])
+            last = start + PER_LINE >= len(row)
+            out.append(f"        {group}{'' if last else ','}")
+        out.append("      }" + ("" if code == len(scr) - 1 else ","))
+    out += [
+        "      // verilog_format: on",
+        "  };",
+        "  localparam logic [6:0] PBCH_SCR_STEP[3] = '{",
+        *array_lines(steps, 7),
+        "  };",
+        "",
+        "  // SEQUENCE JUMP",
+        "  // Bit n of the sequence after its offset of 1,600 is bit n of",
+        "  // PBCH_JUMP_BASE XOR the parity of PBCH_JUMP[n] AND the cell ID.",
+        f"  localparam int unsigned PBCH_SEQ_LEN = {length};",
+        f"  localparam logic [{length - 1}:0] PBCH_JUMP_BASE = {length}'h{base_value:x};",
+        f"  localparam logic [{PBCH_CELL_BITS - 1}:0] PBCH_JUMP[{length}] = '{{",
+        *array_lines(rows, PBCH_CELL_BITS),
+        "  };",
+        "",
+        "endpackage",
+        "",
+    ]
+    return "\n".join(out)
+
+
+def write_package(text, path):
+    with open(path, "w", encoding="ascii") as handle:
         handle.write(text)
-
     formatter = shutil.which("verible-verilog-format")
     if formatter is None:
         sys.exit("gen_tables: verible-verilog-format not found")
-    subprocess.run([formatter, "--inplace", args.out], check=True)
-    print(f"gen_tables: wrote {os.path.relpath(args.out, ROOT)}")
+    subprocess.run([formatter, "--inplace", path], check=True)
+    print(f"gen_tables: wrote {os.path.relpath(path, ROOT)}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", default=DEFAULT_OUT)
+    parser.add_argument("--pbch-out", default=DEFAULT_PBCH_OUT)
+    args = parser.parse_args()
+
+    version = importlib.metadata.version("py3gpp")
+    write_package(render(version), args.out)
+    write_package(render_pbch(version), args.pbch_out)
 
 
 if __name__ == "__main__":
