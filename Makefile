@@ -59,6 +59,7 @@ BUILDS := fth_ram_sp:rtl/fth_mem.f \
           fth_enc:rtl/fth_enc.f \
           fth_rm:rtl/fth_rm.f \
           fth_ras:rtl/fth_ras.f \
+          fth_pbch:rtl/fth_pbch.f \
           fth_top:rtl/fth_top.f
 # Builds at the proof size of fth_pkg (list size 4, N = 16), top:file list:proof
 PROOF_BUILDS := fth_path:rtl/fth_path_crc.f:proof \

@@ -19,6 +19,8 @@ fth_rm_MACROS := fakeram7_64x256
 fth_ras_LIST := rtl/fth_ras.f
 fth_pe_LIST := rtl/fth_engine.f
 fth_pe_MACROS := fakeram7_64x256
+fth_pbch_LIST := rtl/fth_pbch.f
+fth_pbch_MACROS := fakeram_32x46
 fth_top_LIST := rtl/fth_top.f
 fth_top_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeregfile_32x46 fakeram7_64x256
 
