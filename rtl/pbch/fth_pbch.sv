@@ -159,10 +159,12 @@ module fth_pbch
   assign combine_start = active_r && !started_r && !stopped_r && !stop &&
       (masks_sent_r || scramble_valid) && (!new_burst_r || burst_stored_r || burst_stored);
 
-  // Done once nothing of the job is left in flight or owed
+  // Done once nothing of the job is left in flight or owed. A failing read
+  // is still in the combiner when it is found, so its log entries are
+  // pending before the combiner goes idle.
   assign combine_over = started_r ? !combine_busy : stopped_r || burst_failed_r;
   assign done = active_r && masks_sent_r && !burst_owed_r && !burst_valid_r && combine_over &&
-      !err_valid && log_pending_r == '0 && !log_valid_r;
+      log_pending_r == '0 && !log_valid_r;
 
   assign o_idle = !active_r && i_rst_n;
   assign o_done_valid = done;
@@ -383,6 +385,10 @@ module fth_pbch
   a_log_held :
   assert property (o_log_valid && !i_log_ready |=> o_log_valid && $stable(o_log_word))
   else $error("fth_pbch: log entry withdrawn or changed while stalled");
+
+  a_error_in_flight :
+  assert property (err_valid |-> combine_busy)
+  else $error("fth_pbch: store failure found with the combiner idle");
 
   a_log_done :
   assert property (err_valid |-> log_pending_r == '0 && !log_valid_r)
