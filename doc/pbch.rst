@@ -499,27 +499,33 @@ clauses 7.1.4 and 7.1.5. ``enc`` is linear over GF(2), so ``enc(x)`` is the
 XOR of ``U[i] = enc(e_i)`` over the ones of ``x``, where ``e_i`` has a single
 one at bit ``i``.
 
-**Basis.** Per job the generator gives, for each word ``w``, these 16-bit
-basis words:
+**Basis.** ``TPOS[k]`` is the position, after the interleaving of clause
+7.1.1, of the timing bit with weight ``2^k`` in ``p``, which is the
+half-frame bit for ``k = 0`` and the SFN bit of weight ``2^(k-1)``
+otherwise. ``v(x)`` is the scrambling offset that clause 7.1.2 gives a burst
+at position ``x``, which is bits 3:2 of ``x``, so SFN bits 1 and 2 change
+only together with the offset. Per job the generator gives, for each word
+``w``, five 16-bit basis words:
 
-- ``H[k]`` for ``k`` of 0 to 3 is word ``w`` of ``U[TPOS[k]]``. ``TPOS[k]``
-  is the position, after the interleaving of clause 7.1.1, of the timing bit
-  with weight ``2^k`` in ``p``, which is the half-frame bit for ``k = 0`` and
-  the SFN bit of weight ``2^(k-1)`` otherwise. These words do not depend on
+- ``B_half`` and ``B_sfn`` are word ``w`` of ``U[TPOS[0]]`` and
+  ``U[TPOS[1]]``, the half-frame bit and SFN bit 0. They do not depend on
   the job.
-- ``S[v]`` for ``v`` of 0 to 3 is word ``w`` of ``enc(m[v])``, the codeword
-  of the job's scrambling mask for offset ``v``.
+- ``O[v]`` for ``v`` of 1 to 3 is word ``w`` of ``enc(m[v] xor m[0] xor
+  t[v])``, where ``t[v]`` has a one at ``TPOS[2]`` when bit 0 of ``v`` is
+  set and at ``TPOS[3]`` when bit 1 of ``v`` is set. ``O[0]`` is zero.
 
 **Flips.** For hypothesis ``p`` and a burst at distance ``D`` (0 for the new
 burst), let ``q = p - D``. Its flip word is
 
-``F = XOR of H[k] over the bits k set in (p xor q), xor S[v(p)] xor S[v(q)]``
+``F = (p[0] xor q[0]) B_half xor (p[1] xor q[1]) B_sfn xor O[v(p)] xor O[v(q)]``
 
-where ``v(x)`` is the scrambling offset that clause 7.1.2 gives a burst at
-position ``x``. ``F`` is word ``w`` of the codeword difference between a
-burst at ``q`` and a burst at ``p`` of the same MIB, because the payloads of
-the two differ only in the timing bits that ``p`` and ``q`` change and in the
-scrambling masks of their offsets. ``F`` is zero when ``D`` is 0.
+``F`` is word ``w`` of the codeword difference between a burst at ``q`` and
+a burst at ``p`` of the same MIB, because the payloads of the two differ only
+in the timing bits that ``p`` and ``q`` change and in the scrambling masks of
+their offsets. It equals the XOR of ``U[TPOS[k]]`` over the bits ``k`` set in
+``p xor q`` and of ``enc(m[v(p)])`` and ``enc(m[v(q)])``, because SFN bits 1
+and 2 are folded into the offset words and ``enc(m[0])`` cancels. ``F`` is
+zero when ``D`` is 0.
 
 **Sum.** Lane ``k`` of combined word ``w`` of hypothesis ``p`` is
 
@@ -548,33 +554,39 @@ CELL_ID and L_max, in the order of the payload entering CRC attachment, with
 zeros at the positions that the clause leaves unscrambled. It is built from
 the pseudo-random sequence of clause 5.2.1 of TS 38.211 (NR; Physical
 channels and modulation), with its initial value from the cell ID as clause
-7.1.2 gives. fth_pbch jumps over the sequence's initial offset with a
-constant GF(2) matrix on the generator state, taken from the constant table,
-rather than stepping through it. fth_srch descrambles a decoded payload with
-the same masks.
+7.1.2 gives. The sequence is linear in the 10 bits of the cell ID, so
+fth_pbch forms the 116 sequence bits that the masks use in one step, as
+PBCH_JUMP_BASE xor PBCH_JUMP times the cell ID, with the 1,600 steps of the
+initial offset folded into these constants. fth_srch descrambles a decoded
+payload with the same masks.
 
 Constant table
 ~~~~~~~~~~~~~~
 
 The PBCH code is fixed, so everything of it except the cell-dependent masks
-is a generated constant package, ``fth_pbch_tables_pkg``, committed with its
-generator. The generator takes its rules from the standard sources of the
-project and is run by ``make vectors``.
+is a generated constant package, ``fth_pbch_tables_pkg``
+(``rtl/pkg/fth_pbch_tables_pkg.sv``), committed with its generator.
+``dv/scripts/gen_tables.py`` writes it from the rules of ``gen_pbch.py``,
+checks it against them, and is run by ``make vectors``.
 
 =====================  ======================================================
 constant               content
 =====================  ======================================================
 PBCH_UNIT[32][32]      ``U[i]`` for each payload position ``i``, as 32 words
-                       of 16 bits in stored order (16,384 bits)
+                       of 16 bits in stored order, position ``16w + k`` in
+                       bit ``k`` of word ``w`` (16,384 bits)
 PBCH_TPOS[4]           ``TPOS[k]``
 PBCH_V[16]             ``v(x)`` for each position ``x``
 PBCH_ILV[32]           the interleaver of clause 7.1.1, the position after
                        interleaving of each payload bit
 PBCH_SCR[3][32]        for each LMAX code and payload position, its index in
-                       the scrambling sequence or a mark that it is left out,
-                       and the sequence length per offset
-PBCH_JUMP              the jump of the sequence generator over its initial
-                       offset
+                       the run of sequence bits of one offset, or
+                       PBCH_SCR_SKIP (31) where the position is not scrambled
+PBCH_SCR_STEP[3]       the run length ``M`` per LMAX code (29, 29, 26), so
+                       offset ``v`` starts at sequence bit ``v M``
+PBCH_JUMP[116],        sequence bits 0 to 115 after the initial offset of
+PBCH_JUMP_BASE         1,600: bit ``n`` is bit ``n`` of PBCH_JUMP_BASE xor the
+                       parity of PBCH_JUMP[n] and the cell ID
 =====================  ======================================================
 
 The decoder does not use this table. It runs the program that fth_frz
@@ -610,7 +622,7 @@ bursts in one cycle. The wrappers scrub themselves in 32 cycles after
 reset. The store does not rely on the scrub, because a slot is read only
 while valid and is valid only after all 32 of its words have been written.
 
-**Masks.** The masks of a job are ready within 8 cycles of its start, and
+**Masks.** The masks of a job are ready two cycles after its start, and
 ``o_scramble_valid`` pulses once per job when they are, before any
 hypothesis event. fth_srch keeps its own copy for the records of the job,
 which can be written long after the unit has finished. A job without a new
@@ -618,11 +630,12 @@ burst starts combining once the masks are ready, and ``o_done_valid`` waits
 for them even after a stop.
 
 **Combiner pipeline.** A word read in cycle ``t`` is checked and corrected in
-``t + 1``, flipped in ``t + 2``, summed and limited in ``t + 3`` and presented
-to fth_llr in ``t + 4``, which writes it in ``t + 5``. The basis words of
-word ``w`` are formed from PBCH_UNIT and the masks alongside the read, 64
-XOR trees of 32 inputs for ``S`` and four table rows for ``H``, and the flip
-selects of each burst are fixed for a whole hypothesis. Hypotheses follow
+``t + 1``, flipped and summed in ``t + 2``, limited in ``t + 3`` and
+presented to fth_llr in ``t + 4``, which writes it in ``t + 5``. The basis
+words of word ``w`` are formed from PBCH_UNIT and the masks alongside the
+read, 48 XOR trees of 32 inputs for ``O[1]`` to ``O[3]`` and two table rows
+for ``B_half`` and ``B_sfn``, and the flip selects of each burst are fixed
+for a whole hypothesis. Hypotheses follow
 each other without a gap, so a job of ``H`` hypotheses reads for ``32 H``
 cycles, and hypothesis ``h`` is ready ``32 h + 37`` cycles after combining
 starts.
@@ -695,6 +708,32 @@ i_scrub_busy                     in    STATUS.SCRUB_BUSY, checked by an
 BURST_MEM_ERROR (2) or BURST_CLOSED (3, the batch was closed before the
 burst ended).
 
+The types are in ``fth_pbch_pkg`` (``rtl/pbch/fth_pbch_pkg.sv``), and the
+store macro is the parameter STORE_MACRO (fakeram_32x46). Packed structs are
+listed from their most significant field.
+
+==========================  ==================================================
+type or port                layout
+==========================  ==================================================
+``fth_pbch_job_t``          ``slot`` (SLOT_W), ``bank`` (BANK_W), ``seq``
+                            (16), ``cell_id`` (10), ``lmax`` (2),
+                            ``new_burst``, ``new_slot`` (2), ``old_mask``
+                            (4), ``distance`` (4 x 4, slot ``s`` in
+                            ``distance[s]``), ``hyp_mask`` (16)
+``fth_store_wr_t``          ``slot`` (2), ``word`` (5), ``data``
+                            (``fth_llr_beat_t``, position ``16 word + k`` in
+                            lane ``k``)
+``fth_bank_wr_t``           ``bank`` (BANK_W), ``word`` (11, ``32 h + w``),
+                            ``data`` (``fth_llr_beat_t``)
+o_scramble                  4 x 32 bits, ``m[v]`` in ``o_scramble[v]``,
+                            payload position ``i`` in bit ``i``
+o_slot_valid                4 bits, slot ``s`` in bit ``s``
+o_hyp_index, o_fail_index   HYP_W (6) bits
+o_ecc_corr_inc              CNT_INC_W (5) bits, as is o_ecc_uncorr_inc
+o_log_word                  ``fth_log_word_t`` of kind 6, as in "Error log
+                            entry"
+==========================  ==================================================
+
 **Job sequence.** A job starts at ``i_job_valid``. fth_srch sends it in the
 cycle in which fth_llr takes the slot's bound outcome, which comes after the
 slot has expanded its hypotheses, and the valid bit of NEW_SLOT clears at
@@ -706,8 +745,11 @@ Every slot named in
 OLD_MASK is valid at the start, because only the active job changes valid
 bits.
 
-With a new burst the unit waits for ``i_burst_valid``. BURST_STORED sets the
-valid bit and starts combining once the masks are ready. Any other code ends
+With a new burst the unit waits for ``i_burst_valid``, which comes after the
+cycle of ``i_job_valid``, and passes the outcome on to fth_srch on
+``o_burst_valid`` in the next cycle. BURST_STORED sets the valid bit at the
+end of the cycle of ``i_burst_valid`` and starts combining once the masks are
+ready, so the first read comes in the next cycle. Any other code ends
 the job, and fth_srch fails or has aborted its hypotheses. Combining runs to
 the last hypothesis unless a stop or a store error ends it.
 ``o_done_valid`` comes when the masks have been sent, no bank or store write
@@ -878,12 +920,14 @@ CNT_ECC_UNCORR increment grows by 4 and still fits ``CNT_INC_W``.
 well inside ``SCRUB_CYCLES``, and their ECC events go to fth_top_cnt like
 those of the other units.
 
-**Packages.** ``fth_pkg`` gains HYP_TIMING, ``pbch`` in ``fth_dispatch_t``,
-the PBCH constants (A of 32, K of 56, E of 864, 16 hypotheses, 4 store slots
-of 32 words, cell ID limit 1007), ``fth_pbch_job_t``, ``fth_store_wr_t``,
-``fth_bank_wr_t`` and ``fth_burst_code_e``. ``fth_if_pkg`` gains KIND and the
-PBCH fields in ``fth_srch_desc_t``, the status fields, LOG_STORE and
-CNT_UNC_STORE.
+**Packages.** ``fth_pkg`` gains HYP_TIMING and ``pbch`` in
+``fth_dispatch_t``. The PBCH constants (A of 32, K of 56, E of 864, 16
+hypotheses, 4 store slots of 32 words, cell ID limit 1007),
+``fth_pbch_job_t``, ``fth_store_wr_t``, ``fth_bank_wr_t`` and
+``fth_burst_code_e`` are in ``fth_pbch_pkg``, which fth_srch and fth_llr
+import. ``fth_if_pkg`` gains KIND and the PBCH fields in ``fth_srch_desc_t``,
+the status fields, LOG_STORE and CNT_UNC_STORE. Until its log kinds gain
+LOG_STORE, ``fth_pbch_pkg`` names the value 6 itself.
 
 Memories
 ~~~~~~~~
@@ -970,6 +1014,13 @@ Where the plan was silent or wrong we decided as follows.
   the information positions and interleavers, because the generator then
   needs only XORs per word and keeps no basis memory that would need
   protection.
+- The flips use five basis words instead of eight. SFN bits 1 and 2 change
+  only with the scrambling offset, so their words fold into three offset
+  words taken relative to offset 0, and the five words span every
+  difference of a job. This takes 48 XOR trees per word instead of 64.
+- The masks come from one constant matrix of the 10 cell ID bits rather
+  than from a generator state that is jumped and then stepped, because all
+  116 sequence bits are then ready in one cycle with no generator state.
 - The valid bit of NEW_SLOT clears as the job starts rather than at the
   first store write, so that a clear valid bit and NEW_STORED of 0 always go
   together, whatever the stream timing.
