@@ -106,6 +106,9 @@ def render(version):
 # PBCH TABLES
 # The PBCH rules live in gen_pbch.py, which imports this file, so it is
 # imported here only when the PBCH package is written.
+PBCH_CELL_BITS = 10
+PBCH_LMAX_CODES = (4, 8, 64)
+PBCH_SCR_SKIP = 31
 
 
 def pbch_sequence_rows(pbch):
@@ -117,11 +120,6 @@ def pbch_sequence_rows(pbch):
     columns = [pbch.gold_sequence(1 << b, length) ^ base for b in range(PBCH_CELL_BITS)]
     rows = [sum(int(columns[b][n]) << b for b in range(PBCH_CELL_BITS)) for n in range(length)]
     return base, rows
-
-
-PBCH_CELL_BITS = 10
-PBCH_LMAX_CODES = (4, 8, 64)
-PBCH_SCR_SKIP = 31
 
 
 def pbch_scrambling_index(pbch):
@@ -148,9 +146,7 @@ def pbch_units(pbch):
     for i in range(pbch.PAYLOAD_BITS):
         unit = np.zeros(pbch.PAYLOAD_BITS, dtype=np.uint8)
         unit[i] = 1
-        stored = pbch.encode_payload(unit)["stored"]
-        units.append([sum(int(stored[16 * w + k]) << k for k in range(16))
-                      for w in range(pbch.N_SIZE // 16)])
+        units.append(pbch_words(pbch, pbch.encode_payload(unit)["stored"]))
     return units
 
 
@@ -160,35 +156,57 @@ def pbch_timing_positions(pbch):
     return [int(pbch.PAYLOAD_PATTERN[j]) for j in slots]
 
 
+def pbch_words(pbch, bits):
+    return [sum(int(bits[16 * w + k]) << k for k in range(16)) for w in range(pbch.N_SIZE // 16)]
+
+
+def pbch_encode_words(units, payload):
+    words = [0] * len(units[0])
+    for i in np.nonzero(payload)[0]:
+        words = [a ^ b for a, b in zip(words, units[i])]
+    return words
+
+
 def pbch_check(pbch, tables, rng):
-    """The tables against the generator's own chain, as the RTL uses them."""
+    """The tables against the generator's own chain, used as the RTL uses them."""
     units, tpos, scr, steps, base, rows = tables
     length = len(rows)
     for _ in range(40):
         cell_id = int(rng.integers(0, 1008))
-        sequence = [int(base[n]) ^ (bin(rows[n] & cell_id).count("1") & 1) for n in range(length)]
+        sequence = [int(base[n]) ^ (bin(rows[n] & cell_id).count("1") & 1)
+                    for n in range(length)]
         if sequence != pbch.gold_sequence(cell_id, length).tolist():
             sys.exit(f"gen_tables: PBCH sequence rows differ, cell {cell_id}")
-        for code, l_max in enumerate(PBCH_LMAX_CODES):
-            for offset in range(4):
-                mask = [0 if scr[code][i] == PBCH_SCR_SKIP else sequence[offset * steps[code] + scr[code][i]]
-                        for i in range(pbch.PAYLOAD_BITS)]
-                if mask != pbch.payload_scrambling(cell_id, l_max, offset).tolist():
-                    sys.exit(f"gen_tables: PBCH mask differs, cell {cell_id} L_max {l_max}")
-        payload = rng.integers(0, 2, pbch.PAYLOAD_BITS).astype(np.uint8)
-        words = [0] * len(units[0])
-        for i in np.nonzero(payload)[0]:
-            words = [a ^ b for a, b in zip(words, units[i])]
-        stored = pbch.encode_payload(payload)["stored"]
-        if words != [sum(int(stored[16 * w + k]) << k for k in range(16)) for w in range(len(words))]:
-            sys.exit("gen_tables: PBCH unit codewords do not add up to a burst")
-    for k, position in enumerate(tpos):
-        if k == 0:
-            expected = pbch.PAYLOAD_PATTERN[pbch.SLOT_HALF_FRAME]
-        else:
-            expected = pbch.PAYLOAD_PATTERN[pbch.SLOT_SFN_LSB[k - 1]]
-        if position != expected:
-            sys.exit("gen_tables: PBCH timing positions differ")
+        code = int(rng.integers(0, len(PBCH_LMAX_CODES)))
+        l_max = PBCH_LMAX_CODES[code]
+        masks = []
+        for offset in range(4):
+            mask = np.array([0 if scr[code][i] == PBCH_SCR_SKIP
+                             else sequence[offset * steps[code] + scr[code][i]]
+                             for i in range(pbch.PAYLOAD_BITS)], dtype=np.uint8)
+            if not np.array_equal(mask, pbch.payload_scrambling(cell_id, l_max, offset)):
+                sys.exit(f"gen_tables: PBCH mask differs, cell {cell_id} L_max {l_max}")
+            masks.append(mask)
+
+        # Five basis words, SFN bits 1 and 2 folded into the offset words
+        offsets = [[0] * len(units[0])]
+        for offset in (1, 2, 3):
+            payload = masks[offset] ^ masks[0]
+            payload[tpos[2]] ^= offset & 1
+            payload[tpos[3]] ^= offset >> 1
+            offsets.append(pbch_encode_words(units, payload))
+        for newest in range(pbch.TTI_HALF_FRAMES):
+            for delta in range(1, newest + 1):
+                older = newest - delta
+                words = [0] * len(units[0])
+                for k, bit in ((0, 0), (1, 1)):
+                    if ((newest ^ older) >> bit) & 1:
+                        words = [a ^ b for a, b in zip(words, units[tpos[k]])]
+                for offset in (pbch.offset_index_of(newest // 2), pbch.offset_index_of(older // 2)):
+                    words = [a ^ b for a, b in zip(words, offsets[offset])]
+                stored, _ = pbch.flip_pattern(cell_id, l_max, newest, delta)
+                if words != pbch_words(pbch, stored):
+                    sys.exit(f"gen_tables: PBCH flip differs, cell {cell_id} p {newest} D {delta}")
 
 
 def render_pbch(version):
@@ -204,7 +222,8 @@ def render_pbch(version):
     length = len(rows)
     base_value = sum(int(base[n]) << n for n in range(length))
     out = [
-        f"// Generated by dv/scripts/gen_tables.py from gen_pbch.py and py3gpp {version}, do not edit.",
+        f"// Generated by dv/scripts/gen_tables.py from gen_pbch.py and py3gpp {version},"
+        " do not edit.",
         "package fth_pbch_tables_pkg;",
         "",
         "  // UNIT CODEWORDS",
