@@ -84,6 +84,8 @@ module fth_pbch_combine
   logic          [         STORE_SLOTS-1:0]            uncorr_slots;
   logic                                                fail_now;
   logic                                                hyp_corr_r;
+  logic                                                hyp_corr;
+  lane_bits_t    [         STORE_SLOTS-1:0]            flip;
   logic                                                word_corr;
 
   // Flip stage, t + 2
@@ -208,8 +210,9 @@ module fth_pbch_combine
       for (int lane = 0; lane < LLR_LANES; lane++) begin
         logic [MASK_W-1:0] terms;
 
-        for (int i = 0; i < MASK_W; i++)
-        terms[i] = offset_payload[v][i] & PBCH_UNIT[i][word_r][lane];
+        for (int i = 0; i < MASK_W; i++) begin
+          terms[i] = offset_payload[v][i] & PBCH_UNIT[i][word_r][lane];
+        end
         basis[BASIS_OFFSET+v-1][lane] = ^terms;
       end
     end
@@ -248,9 +251,25 @@ module fth_pbch_combine
   assign o_uncorr_inc = CNT_INC_W'($countones(uncorr_slots));
 
   // Corrected reads of the hypothesis so far
+  assign hyp_corr     = (check_word_r != '0 && hyp_corr_r) || word_corr;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hyp_corr_r <= 1'b0;
-    else if (check_valid_r) hyp_corr_r <= (check_word_r != '0 && hyp_corr_r) || word_corr;
+    else if (check_valid_r) hyp_corr_r <= hyp_corr;
+  end
+
+  // Flip words of the next cycle, one per burst
+  always_comb begin
+    for (int s = 0; s < STORE_SLOTS; s++) begin
+      for (int lane = 0; lane < LLR_LANES; lane++) begin
+        logic [BASIS_WORDS-1:0] terms;
+
+        for (int b = 0; b < BASIS_WORDS; b++) begin
+          terms[b] = check_select_r[s][b] & basis_r[b][lane];
+        end
+        flip[s][lane] = ^terms;
+      end
+    end
   end
 
   // FLIP STAGE
@@ -261,22 +280,16 @@ module fth_pbch_combine
 
   always_ff @(posedge i_clk) begin
     flip_last_r <= check_last_r;
-    flip_corr_r <= (check_word_r != '0 && hyp_corr_r) || word_corr;
+    flip_corr_r <= hyp_corr;
     flip_hyp_r  <= check_hyp_r;
     flip_word_r <= check_word_r;
     flip_use_r  <= check_use_r;
     flip_data_r <= i_rd_data;
-    for (int s = 0; s < STORE_SLOTS; s++) begin
-      for (int lane = 0; lane < LLR_LANES; lane++) begin
-        logic [BASIS_WORDS-1:0] terms;
-
-        for (int b = 0; b < BASIS_WORDS; b++) terms[b] = check_select_r[s][b] & basis_r[b][lane];
-        flip_r[s][lane] <= ^terms;
-      end
-    end
+    flip_r      <= flip;
   end
 
-  // Stored values lie in [-127, 127], so a negation never overflows.
+  // Flip and add. Stored values lie in [-127, 127], so a negation never
+  // overflows.
   always_comb begin
     for (int lane = 0; lane < LLR_LANES; lane++) begin
       logic [STORE_SLOTS-1:0][SUM_W-1:0] terms;
