@@ -630,15 +630,14 @@ burst starts combining once the masks are ready, and ``o_done_valid`` waits
 for them even after a stop.
 
 **Combiner pipeline.** A word read in cycle ``t`` is checked and corrected in
-``t + 1``, flipped and summed in ``t + 2``, limited in ``t + 3`` and
-presented to fth_llr in ``t + 4``, which writes it in ``t + 5``. The basis
-words of word ``w`` are formed from PBCH_UNIT and the masks alongside the
-read, 48 XOR trees of 32 inputs for ``O[1]`` to ``O[3]`` and two table rows
-for ``B_half`` and ``B_sfn``, and the flip selects of each burst are fixed
-for a whole hypothesis. Hypotheses follow
-each other without a gap, so a job of ``H`` hypotheses reads for ``32 H``
-cycles, and hypothesis ``h`` is ready ``32 h + 37`` cycles after combining
-starts.
+``t + 1``, flipped and summed in ``t + 2``, limited in ``t + 3`` and presented
+to fth_llr in ``t + 4``, which writes it in ``t + 5``. The basis words of word
+``w`` are formed from PBCH_UNIT and the masks alongside the read, 48 XOR trees
+of 32 inputs for ``O[1]`` to ``O[3]`` and two table rows for ``B_half`` and
+``B_sfn``, and the flip selects of each burst are fixed for a whole
+hypothesis. Hypotheses follow each other without a gap, so a job of ``H``
+hypotheses reads for ``32 H`` cycles, and hypothesis ``h`` is ready
+``32 h + 37`` cycles after combining starts.
 
 **Ports to fth_srch.** Every event is a one-cycle pulse without
 backpressure.
