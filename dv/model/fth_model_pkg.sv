@@ -6,5 +6,6 @@ package fth_model_pkg;
 
   `include "fth_model_code.svh"
   `include "fth_model_enc.svh"
+  `include "fth_model_pbch.svh"
 
 endpackage
