@@ -145,6 +145,7 @@ vectors:
 	$(BUILD)/venv/bin/python dv/scripts/gen_tables.py
 	$(BUILD)/venv/bin/python dv/scripts/gen_vectors.py
 	$(BUILD)/venv/bin/python dv/scripts/gen_pbch.py --check
+	$(BUILD)/venv/bin/python dv/scripts/gen_pbch.py --vectors dv/tests/cases
 
 cycles:
 	$(PYTHON) dv/scripts/cycle_model.py

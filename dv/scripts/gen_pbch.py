@@ -637,6 +637,157 @@ def self_check(seed):
     print(f"gen_pbch: check passed in {time.time() - start:.0f} s")
 
 
+# COMBINING VECTORS
+# Each case is a job of the combiner: the stored bursts of one MIB, a new
+# burst or none, the distances and the selected hypotheses. The expected
+# flips come from flip_pattern and are compared with the brute-force
+# difference of two encoded bursts before they are written.
+
+VECTOR_FILE = "pbch_vectors.txt"
+VECTOR_SEED = 3213
+VECTOR_CASES = 40
+STORED_LLR_MAX = 127
+REPEATED = E_BITS - N_SIZE         # stored positions that take a second LLR
+
+
+def stored_llrs(matched, es_n0_db, rng):
+    """Stored LLRs of an AL 8 candidate, each position plus its repetition."""
+    llrs = burst_llrs(matched, es_n0_db, rng)
+    stored = llrs[:N_SIZE].copy()
+    stored[:REPEATED] += llrs[N_SIZE:]
+    return stored
+
+
+def vector_case(rng, number):
+    l_max = L_MAX_VALUES[number % 3]
+    cell_id = (0, 1007)[number] if number < 2 else int(rng.integers(0, 1008))
+    mib = rng.integers(0, 2, MIB_BITS).astype(np.uint8)
+    ssb_index = int(rng.integers(0, l_max))
+    kssb_msb = 0 if l_max == 64 else int(rng.integers(0, 2))
+    tti_start = 8 * int(rng.integers(0, 128))
+    new_burst = number % 4 != 3
+    slots = [int(s) for s in rng.permutation(4)]
+    old_count = int(rng.integers(0 if new_burst else 1, 4 if new_burst else 5))
+    new_slot = slots.pop() if new_burst else 0
+    old_slots = sorted(slots[:old_count])
+
+    # Distances, a few of them equal or zero, then a reference position that
+    # keeps every burst inside the TTI
+    distance = [0, 0, 0, 0]
+    for s in old_slots:
+        distance[s] = int(rng.integers(0, TTI_HALF_FRAMES))
+    if number % 5 == 1 and len(old_slots) > 1:
+        distance[old_slots[1]] = distance[old_slots[0]]
+    largest = max([distance[s] for s in old_slots] + [0])
+    position = int(rng.integers(largest, TTI_HALF_FRAMES))
+    legal = [p for p in range(largest, TTI_HALF_FRAMES)]
+    if number % 7 == 0:
+        chosen = legal
+    else:
+        chosen = [p for p in legal if rng.integers(0, 2)] or [position]
+    hyp_mask = sum(1 << p for p in chosen)
+
+    def burst_at(at):
+        return encode_burst(mib, cell_id, l_max, tti_start + at // 2, at % 2, ssb_index, kssb_msb)
+
+    # Noisy bursts at three Es/N0, or uniform values to load the saturation
+    es_n0_db = (None, -3.0, 0.0, 6.0)[number % 4]
+    bursts = []
+    members = ([(new_slot, 0)] if new_burst else []) + [(s, distance[s]) for s in old_slots]
+    for slot, back in sorted(members):
+        if es_n0_db is None:
+            llrs = rng.integers(-STORED_LLR_MAX, STORED_LLR_MAX + 1, N_SIZE)
+        else:
+            llrs = stored_llrs(burst_at(position - back)["matched"], es_n0_db, rng)
+        bursts.append((slot, back, llrs))
+
+    reference = burst_at(position)
+    masks = [payload_scrambling(cell_id, l_max, v) for v in range(4)]
+
+    hypotheses = []
+    for p in chosen:
+        flips = []
+        total = np.zeros(N_SIZE, dtype=int)
+        for slot, back, llrs in bursts:
+            if back == 0:
+                stored = np.zeros(N_SIZE, dtype=np.uint8)
+            else:
+                stored, _ = flip_pattern(cell_id, l_max, p, back)
+                brute = burst_at(p - back)["stored"] ^ burst_at(p)["stored"]
+                expect(np.array_equal(stored, brute), f"flip pattern differs, p {p} back {back}")
+            flips.append((slot, stored))
+            total += np.where(stored == 1, -llrs, llrs)
+        combined = np.clip(total, -STORED_LLR_MAX, STORED_LLR_MAX)
+
+        # Post-processing of the reference burst's a' under p
+        unscrambled = reference["scrambled"] ^ masks[offset_index_of(p // 2)]
+        payload = unscrambled[PAYLOAD_POSITION]
+        sfn_bits = payload[MIB_BITS + 1:MIB_BITS + 4]
+        decoded = 2 * (4 * int(sfn_bits[0]) + 2 * int(sfn_bits[1]) + int(sfn_bits[2])) \
+            + int(payload[MIB_BITS + 4])
+        if p == position:
+            expect(np.array_equal(payload, reference["payload"]) and decoded == position,
+                   "post-processing under the true position does not recover the payload")
+        hypotheses.append((p, flips, combined, payload, decoded))
+
+    return {
+        "name": f"pbch{number:03d}", "cell_id": cell_id, "l_max": l_max, "mib": mib,
+        "position": position, "new_burst": new_burst, "new_slot": new_slot,
+        "old_mask": sum(1 << s for s in old_slots), "distance": distance,
+        "hyp_mask": hyp_mask, "raw": reference["scrambled"], "masks": masks,
+        "bursts": bursts, "hypotheses": hypotheses,
+    }
+
+
+def llr_text(values):
+    return "".join(f"{int(v) & 0xFF:02x}" for v in values)
+
+
+def write_vectors(out_dir):
+    import importlib.metadata
+
+    rng = np.random.default_rng(VECTOR_SEED)
+    versions = ", ".join(f"{name} {importlib.metadata.version(name)}"
+                         for name in ("py3gpp", "numpy"))
+    lines = [
+        "# PBCH combining vectors, generated by dv/scripts/gen_pbch.py, do not edit",
+        f"# packages: {versions}",
+        f"# numpy seed {VECTOR_SEED}",
+        "# one case is a case line followed by its other lines, in this order:",
+        "#   case id cell_id l_max mib position new_burst new_slot old_mask d0 d1 d2 d3 hyp_mask",
+        "#   raw bits           a' of the reference burst",
+        "#   mask v bits        m[v] for v = 0 to 3",
+        "#   burst slot d llrs  stored LLRs of each burst in slot order, d half-frames back",
+        "#   flip p slot bits   flip pattern of the burst in a slot under hypothesis p",
+        "#   cand p llrs        combined candidate of hypothesis p",
+        "#   post p bits pos    a-bar descrambled under p, and the position it gives",
+        "# bits are 0/1 characters, the first bit first (a'_0, a-bar 0 or stored position 0);",
+        "# llrs are 512 stored LLRs of two hex digits each, 8-bit two's complement, position 0",
+        "# first; hyp_mask has bit p for hypothesis p, in 4 hex digits",
+    ]
+    for number in range(VECTOR_CASES):
+        case = vector_case(rng, number)
+        lines.append(" ".join([
+            "case", case["name"], str(case["cell_id"]), str(case["l_max"]), bit_text(case["mib"]),
+            str(case["position"]), str(int(case["new_burst"])), str(case["new_slot"]),
+            str(case["old_mask"])] + [str(d) for d in case["distance"]]
+            + [f"{case['hyp_mask']:04x}"]))
+        lines.append(f"raw {bit_text(case['raw'])}")
+        for v, mask in enumerate(case["masks"]):
+            lines.append(f"mask {v} {bit_text(mask)}")
+        for slot, back, llrs in case["bursts"]:
+            lines.append(f"burst {slot} {back} {llr_text(llrs)}")
+        for p, flips, combined, payload, decoded in case["hypotheses"]:
+            for slot, stored in flips:
+                lines.append(f"flip {p} {slot} {bit_text(stored)}")
+            lines.append(f"cand {p} {llr_text(combined)}")
+            lines.append(f"post {p} {bit_text(payload)} {decoded}")
+    path = os.path.join(out_dir, VECTOR_FILE)
+    with open(path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(f"gen_pbch: {VECTOR_CASES} combining cases written to {path}")
+
+
 # COMMAND LINE
 
 
@@ -647,6 +798,8 @@ def bit_text(bits):
 def main():
     parser = argparse.ArgumentParser(description="PBCH bursts and flip patterns")
     parser.add_argument("--check", action="store_true", help="compare with py3gpp and sionna")
+    parser.add_argument("--vectors", metavar="DIR",
+                        help=f"write {VECTOR_FILE} of combining cases into DIR")
     parser.add_argument("--seed", type=int, default=3211)
     parser.add_argument("--cell-id", type=int, default=0)
     parser.add_argument("--l-max", type=int, choices=L_MAX_VALUES, default=8)
@@ -662,6 +815,12 @@ def main():
 
     if args.check:
         self_check(args.seed)
+        return
+    if args.vectors:
+        try:
+            write_vectors(args.vectors)
+        except CheckError as error:
+            sys.exit(f"gen_pbch: {error}")
         return
 
     rng = np.random.default_rng(args.seed)

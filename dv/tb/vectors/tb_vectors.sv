@@ -270,6 +270,237 @@ module tb_vectors;
     record(vectors > 0, {path, ": no vectors"});
   endtask
 
+  // PBCH COMBINING VECTORS
+  function automatic bit parse_llrs(string text, output fth_pbch_llrs_t values);
+    int high, low;
+    values = new[PBCH_MODEL_N];
+    if (text.len() != 2 * PBCH_MODEL_N) begin
+      return 1'b0;
+    end
+    foreach (values[j]) begin
+      if (!parse_hex_digit(text[2*j], high) || !parse_hex_digit(text[2*j+1], low)) begin
+        return 1'b0;
+      end
+      values[j] = int'($signed(8'(16 * high + low)));
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit [31:0] pack32(bit value[]);
+    bit [31:0] word = '0;
+    foreach (value[i]) begin
+      word[i] = value[i];
+    end
+    return word;
+  endfunction
+
+  function automatic int lmax_code_of(int l_max);
+    case (l_max)
+      4: return 0;
+      8: return 1;
+      64: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // One case is a case line and the lines after it, each checked as it is read.
+  class pbch_case;
+    string name;
+    fth_pbch_job job;
+    fth_pbch_store store;
+    bit [31:0] raw;
+    int slot_dist[PBCH_MODEL_SLOTS];
+    bit [3:0] members;
+    int cands;
+    int last_p;
+  endclass
+
+  function automatic pbch_case pbch_start(string tokens[$], string where);
+    pbch_case item;
+    int value;
+    int l_max;
+    bit ok;
+    bit mib[];
+
+    item = new();
+    item.job = new();
+    item.store = new();
+    item.last_p = -1;
+    ok = tokens.size() == 14;
+    if (ok) begin
+      item.name = tokens[1];
+      ok &= parse_uint(tokens[2], item.job.cell_id);
+      ok &= parse_uint(tokens[3], l_max);
+      ok &= parse_bits(tokens[4], PBCH_MODEL_MIB, mib);
+      ok &= parse_uint(tokens[6], value);
+      item.job.new_burst = value[0];
+      ok &= parse_uint(tokens[7], item.job.new_slot);
+      ok &= parse_uint(tokens[8], value);
+      item.job.old_mask = 4'(value);
+      for (int s = 0; s < PBCH_MODEL_SLOTS; s++) begin
+        ok &= parse_uint(tokens[9+s], item.job.distance[s]);
+      end
+      ok &= parse_hex(tokens[13], 4, value);
+      item.job.hyp_mask = 16'(value);
+    end
+    if (!ok) begin
+      record(1'b0, {where, ": case line does not parse"});
+      return null;
+    end
+    item.job.lmax_code = lmax_code_of(l_max);
+    item.job.make_masks();
+    for (int s = 0; s < PBCH_MODEL_SLOTS; s++) begin
+      item.slot_dist[s] = -1;
+    end
+    return item;
+  endfunction
+
+  function automatic void pbch_line(pbch_case item, string tokens[$], string where);
+    int p, slot, value;
+    bit bits[];
+    fth_pbch_llrs_t llrs;
+    fth_pbch_llrs_t model;
+    fth_pbch_word512_t flips;
+    fth_pbch_result result;
+    string diff;
+
+    where = {where, " (", item.name, ")"};
+    case (tokens[0])
+      "raw": begin
+        if (tokens.size() != 2 || !parse_bits(tokens[1], PBCH_MODEL_A, bits)) begin
+          record(1'b0, {where, ": raw line does not parse"});
+          return;
+        end
+        item.raw = pack32(bits);
+      end
+
+      "mask": begin
+        if (tokens.size() != 3 || !parse_uint(tokens[1], value) || value > 3 ||
+            !parse_bits(tokens[2], PBCH_MODEL_A, bits)) begin
+          record(1'b0, {where, ": mask line does not parse"});
+          return;
+        end
+        record(item.job.masks[value] == pack32(bits), $sformatf(
+               "%s: mask m[%0d] %h, model %h", where, value, pack32(bits), item.job.masks[value]));
+      end
+
+      "burst": begin
+        if (tokens.size() != 4 || !parse_uint(tokens[1], slot) || slot > 3 ||
+            !parse_uint(tokens[2], value) || !parse_llrs(tokens[3], llrs)) begin
+          record(1'b0, {where, ": burst line does not parse"});
+          return;
+        end
+        item.store.llrs[slot] = llrs;
+        item.store.valid[slot] = 1'b1;
+        item.slot_dist[slot] = value;
+        item.members[slot] = 1'b1;
+        if (item.job.new_burst && slot == item.job.new_slot) begin
+          record(value == 0, {where, ": new burst with a distance"});
+        end else begin
+          record(item.job.old_mask[slot] && item.job.distance[slot] == value,
+                 $sformatf("%s: burst in slot %0d is not an older slot of the job", where, slot));
+        end
+      end
+
+      "flip": begin
+        if (tokens.size() != 4 || !parse_uint(tokens[1], p) || !parse_uint(tokens[2], slot) ||
+            slot > 3 || item.slot_dist[slot] < 0 || !parse_bits(tokens[3], PBCH_MODEL_N, bits)) begin
+          record(1'b0, {where, ": flip line does not parse"});
+          return;
+        end
+        flips = item.job.flip(p, item.slot_dist[slot]);
+        diff = "";
+        foreach (bits[j]) begin
+          if (bits[j] != flips[j] && diff == "") diff = $sformatf("first difference at %0d", j);
+        end
+        record(diff == "", $sformatf("%s: flip of slot %0d under p %0d, %s", where, slot, p, diff));
+      end
+
+      "cand": begin
+        if (tokens.size() != 3 || !parse_uint(tokens[1], p) || p > 15 ||
+            !parse_llrs(tokens[2], llrs)) begin
+          record(1'b0, {where, ": cand line does not parse"});
+          return;
+        end
+        record(item.job.hyp_mask[p] && p > item.last_p && item.job.p_of(item.cands) == p,
+               $sformatf("%s: candidate of p %0d out of order or not selected", where, p));
+        record(item.members == (item.job.old_mask |
+                                (item.job.new_burst ? 4'(1 << item.job.new_slot) : 4'(0))),
+               {where, ": bursts differ from the job's slots"});
+        record(item.job.legal(item.store.valid), {where, ": job is illegal in the model"});
+        model = item.job.candidate(p, item.store.llrs);
+        diff = "";
+        foreach (model[j]) begin
+          if (model[j] != llrs[j] && diff == "") begin
+            diff = $sformatf("position %0d is %0d, model %0d", j, llrs[j], model[j]);
+          end
+        end
+        record(diff == "", $sformatf("%s: combined candidate of p %0d, %s", where, p, diff));
+        item.last_p = p;
+        item.cands++;
+      end
+
+      "post": begin
+        if (tokens.size() != 4 || !parse_uint(tokens[1], p) || p > 15 ||
+            !parse_bits(tokens[2], PBCH_MODEL_A, bits) || !parse_uint(tokens[3], value)) begin
+          record(1'b0, {where, ": post line does not parse"});
+          return;
+        end
+        result = new();
+        result.post(item.job, p, int'(HYP_DETECTED), item.raw, 100);
+        record(result.payload == pack32(bits) && result.position == value &&
+               result.code == ((value == p) ? int'(HYP_DETECTED) : PBCH_MODEL_HYP_TIMING),
+               $sformatf("%s: post-processing under p %0d gives %h position %0d code %0d", where,
+                         p, result.payload, result.position, result.code));
+      end
+
+      default: record(1'b0, {where, ": unknown line ", tokens[0]});
+    endcase
+  endfunction
+
+  function automatic void pbch_end(pbch_case item);
+    if (item == null) return;
+    record(item.cands == item.job.hyp_count(), $sformatf(
+           "%s: %0d candidates for %0d hypotheses", item.name, item.cands, item.job.hyp_count()));
+  endfunction
+
+  task automatic check_pbch_file(string path);
+    int fd;
+    int line_no = 0;
+    int cases = 0;
+    string line;
+    string tokens[$];
+    pbch_case item;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      record(1'b0, {path, ": cannot open"});
+      return;
+    end
+    forever begin
+      if ($fgets(line, fd) == 0) begin
+        break;
+      end
+      line_no++;
+      split(line, tokens);
+      if (tokens.size() == 0 || tokens[0][0] == "#") begin
+        continue;
+      end
+      if (tokens[0] == "case") begin
+        pbch_end(item);
+        item = pbch_start(tokens, $sformatf("pbch_vectors.txt line %0d", line_no));
+        cases++;
+      end else if (item != null) begin
+        pbch_line(item, tokens, $sformatf("pbch_vectors.txt line %0d", line_no));
+      end else begin
+        record(1'b0, $sformatf("pbch_vectors.txt line %0d: no case before it", line_no));
+      end
+    end
+    pbch_end(item);
+    $fclose(fd);
+    record(cases > 0, {path, ": no vectors"});
+  endtask
+
   // LEGAL SET EDGES
   task automatic check_legal(bit is_dci, int a_len, int e_len, bit expected);
     fth_code code = new(is_dci, a_len, e_len);
@@ -311,6 +542,7 @@ module tb_vectors;
 
     check_file({dir, "dci_vectors.txt"}, 1'b1);
     check_file({dir, "uci_vectors.txt"}, 1'b0);
+    check_pbch_file({dir, "pbch_vectors.txt"});
     check_legal_set();
 
     $display("tb_vectors: %0d passed, %0d failed", passed, failed);

@@ -14,7 +14,8 @@ TB_VECTORS_SRCS := \
 
 TB_VECTORS_DEPS := $(TB_VECTORS_SRCS) \
 	$(TB_VECTORS_ROOT)/dv/model/fth_model_code.svh \
-	$(TB_VECTORS_ROOT)/dv/model/fth_model_enc.svh
+	$(TB_VECTORS_ROOT)/dv/model/fth_model_enc.svh \
+	$(TB_VECTORS_ROOT)/dv/model/fth_model_pbch.svh
 
 # C++ stays at -O1 and never uses -march=native.
 TB_VECTORS_FLAGS := --binary --assert -j 2 --output-groups 0 -O1 \
