@@ -132,6 +132,7 @@ package tb_pbch_pkg;
     bit closed_first;  // fth_llr sends BURST_CLOSED a cycle ahead of the stop
     tb_fault_e fault;
     int fault_read;  // read index of a flip made while combining
+    int trailing_read;  // read after a failing one, which gets a single flip
     int fault_slots[$];
     bit fault_done;
 
@@ -606,7 +607,19 @@ package tb_pbch_pkg;
       int total;
       bit [3:0] slots;
       int now;
-      if (job == null || job.fault_done || job.writes.size() == 0) return;
+      if (job == null || job.writes.size() == 0) return;
+
+      // A single flip in the word of the read after the failing one, which
+      // is made and discarded, so it must not be counted
+      if (job.trailing_read > 0) begin
+        index = job.trailing_read;
+        job.trailing_read = 0;
+        slots = job.combined_slots();
+        for (int s = 0; s < SLOTS; s++) if (store.flips[s][index%WORDS] != 0) slots[s] = 1'b0;
+        if (slots != '0) flip(4'(1 << pick_slot(slots)), index % WORDS, 1);
+        return;
+      end
+      if (job.fault_done) return;
       if (job.fault == FAULT_NONE || job.fault == FAULT_DOUBLE_EARLY) return;
       now = cycle + 1;
       total = WORDS * job.model.hyp_count();
@@ -639,6 +652,7 @@ package tb_pbch_pkg;
           if (store.flips[pick_slot(slots)][index%WORDS] != 0) return;
           flip(slots, index % WORDS, 2);
           job.fault_done = 1'b1;
+          if (index + 1 < total && rng.chance(50)) job.trailing_read = index + 1;
         end
       endcase
     endfunction
