@@ -952,6 +952,70 @@ the last result comes at 2,685 (4,049 at 880), with the status at about
 2,790 (4,150). Both orders meet the target. The mask generator runs at the
 job's start, before the burst ends, and is not on the path.
 
+Unit test
+~~~~~~~~~
+
+``make test-pbch`` runs ``dv/tb/pbch/tb_pbch.sv`` with Verilator, seeds 1
+and 2, random initial state and assertions on. The testbench drives only the
+ports of the tables above. Stand-ins take the place of fth_srch (job starts,
+stops, and stray stops while the unit is idle), of fth_llr (the store writes
+of the new burst in order or shuffled, with gaps, then its outcome) and of
+the log port of fth_csr (READY from 0 to 100 %). Each job is drawn legal
+against the valid bits that the jobs before it left, with a random cell ID,
+L_max, distances (0, 15, multiples of 4 and equal ones among them) and
+hypothesis mask (one, every legal one or a random set). A new burst is a
+noisy PBCH burst of the job's cell or uniform values over [-127, 127].
+Fields that the job ignores carry noise.
+
+When a job ends, the scoreboard works out every expectation from the model
+and from the cycles of the first bank write, the stop and each flip, taking
+read ``i`` of the combiner four cycles before bank write ``i``. It checks:
+
+- each bank write, one a cycle in order without a gap: bank, word
+  ``32 h + w`` and the 16 combined LLRs of the model's candidate
+- each hypothesis event one or two cycles after the last write of its
+  candidate, in index order, with ``o_hyp_corr``, and none after a stop or
+  ``o_fail_valid``
+- one mask pulse within 8 cycles of the start, before any event, and one
+  burst outcome passed on with the code that came in
+- after an uncorrectable read, ``o_fail_valid`` six cycles later with its
+  hypothesis, the count in the cycle after the read, the valid bits, and the
+  LOG_STORE entries in slot order, held steady while READY is low
+- corrected reads counted once per slot and read, and none for the read
+  discarded after a failing one
+- ``o_slot_valid`` against the model at every start and while no job is in
+  the unit, with NEW_SLOT clear in the cycle after the start
+- one ``o_done_valid`` after the last write and every owed item, within 6
+  cycles of a stop, with ``o_idle`` low through the job, and no output
+  while no job is in the unit
+
+============  ===============================================================
+phase         jobs
+============  ===============================================================
+single        16 of one new burst each, from an empty store
+multi         80 of up to four bursts, a fifth of them without a new burst,
+              back to back or with gaps
+burst errors  24, two thirds with an LLR or staging error in the burst, so
+              that later jobs must not find its slot valid
+stops         80, three in four stopped at the start, in the burst, at its
+              end, after a number of bank writes or of cycles, with fth_llr
+              closing the burst a cycle ahead of the stop in 30 %
+single flips  30 with single flips in older slots before the start and in
+              any combined slot while combining
+store errors  52, four in five with double flips before the start, ahead of
+              the reads (half of them with a single flip in the next word),
+              in one word of two slots, or in words 0 to 4 of a hypothesis
+              above 0, and the fifth a new burst that refills a slot, the
+              last 12 with log READY at 3 %
+meeting       30, three in four with a stop and a double flip that meet
+resets        8 resets in mid-job, each followed by the scrub, a stop in the
+              first cycle after reset and a job in the first cycle after the
+              scrub
+random        120 mixing all of the above, log READY at 40 %
+============  ===============================================================
+
+The unit is not in the tree yet, so the test has not run on it.
+
 Decisions
 ~~~~~~~~~
 
