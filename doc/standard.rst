@@ -4,7 +4,7 @@ Standard sources
 Every rule of the polar codes comes from TS 38.212 (NR; Multiplexing and
 channel coding). We take each rule from an installed package where one
 implements it, and from the clause text where none does. The constant tables
-in ``rtl/pkg/fth_tables_pkg.sv`` and both vector files are generated, and the
+in ``rtl/pkg/fth_tables_pkg.sv`` and the vector files are generated, and the
 SystemVerilog model (``dv/model``) is checked against the vectors by
 ``tb_vectors``.
 
@@ -351,12 +351,32 @@ encoded bursts, and finds them equal.
 ``python dv/scripts/gen_pbch.py --flip P`` prints one burst, the basis words
 and the patterns of hypothesis P with the words that each one uses.
 
+Combining vectors
+~~~~~~~~~~~~~~~~~
+
+``gen_pbch.py --vectors dv/tests/cases`` writes ``pbch_vectors.txt``, 40
+combining cases from a fixed NumPy seed. Each case is one job of the
+combiner: a cell ID (0 and 1,007 among them), L_max of 4, 8 and 64 in turn,
+a MIB, the reference position, a new burst or none, up to four stored bursts
+with their distances (some of them zero or equal) and the selected
+hypotheses (every legal one in every seventh case). A burst's stored LLRs are
+an AL 8 candidate of a noisy burst at Es/N0 of −3, 0 or 6 dB, each position
+plus its repetition, or in every fourth case uniform values over [−127, 127].
+For each hypothesis the file gives the flip pattern of each burst, taken from
+``flip_pattern`` and compared with the difference of the two encoded bursts
+before it is written, the combined candidate summed at full width and limited
+once to [−127, 127], and the payload that the reference burst's a' gives when
+descrambled under that hypothesis, with the position read from it. The file
+header lists the line kinds. ``tb_vectors`` checks the model's masks, flips,
+candidates and post-processing against every line.
+
 Regenerating
 ------------
 
 ``make vectors`` runs ``gen_tables.py`` and ``gen_vectors.py`` in
 ``build/venv`` outside CI, and the outputs are committed with their
 generator. It then runs ``gen_pbch.py --check``, which takes about a minute
-and writes no file. The tables script needs only py3gpp and Verible. The
+and writes no file, and ``gen_pbch.py --vectors``, which writes
+``pbch_vectors.txt`` in about ten seconds. The tables script needs only py3gpp and Verible. The
 vector and PBCH scripts stop with a message on any mismatch between their
 sources.

@@ -54,6 +54,12 @@ The model in ``dv/model`` is three packages of plain classes:
   size, rate-matching mode, frozen and pre-frozen sets, parity-check
   positions, the DCI input interleaver and the coded-bit interleaver. It
   also encodes and rate matches (``fth_encoder``).
+- The same package models PBCH combining. ``fth_pbch_code`` holds the
+  payload interleaver, the scrambling sequence and the PBCH codewords in
+  stored order, and ``fth_pbch_job`` gives a job's masks, the flip pattern
+  of a burst under each hypothesis and each combined candidate.
+  ``fth_pbch_store`` follows the valid bits and contents of the burst store,
+  and ``fth_pbch_result`` post-processes a decoded payload into its record.
 - ``fth_model_dec_pkg`` holds the bit-exact decoder (``fth_dec_model``). It
   recovers the rate, walks the code tree into the engine's instruction list
   and CRC table (``fth_dec_walk``), runs F, G, Comb and the leaf rules with
@@ -435,7 +441,9 @@ affected by the difference.
 
 ``tb_vectors`` (``make test-vectors``) compares the model with every vector,
 in 2,151 checks, so the model's code construction follows the clause reading
-of the pre-freeze, as the vectors do.
+of the pre-freeze, as the vectors do. It also reads the PBCH combining cases
+of ``pbch_vectors.txt`` (Standard sources, "Combining vectors") in 1,611
+further checks, 3,762 in all.
 
 Testbench
 ^^^^^^^^^

@@ -68,7 +68,7 @@ sources and the review findings are the other documents of `doc/`.
 | `make netlist-rtl` | no | both gate-level benches on the one-engine RTL in Verilator |
 | `make test-powerup` | no | `net_smoke` and `al_levels` for power-up seeds 1 to 8 with the stimulus fixed |
 | `make enc-sweep` | no | 5,000 random legal encode jobs through `fth_top` against the model |
-| `make vectors` | no | the constant tables and vectors, in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0, then the check of the PBCH generator against both |
+| `make vectors` | no | the constant tables and vectors, in a virtual environment with py3gpp 0.6.0 and sionna-no-rt 2.2.0, then the check of the PBCH generator against both and the PBCH combining vectors |
 | `make accuracy PYTHON=build/venv/bin/python` | no | after `make vectors`, the block error rate, false-alarm and metric studies on the model (108 minutes on a shared machine) |
 | `make cycles PYTHON=build/venv/bin/python` | no | after `make vectors`, the engine cycle model |
 
@@ -224,6 +224,11 @@ in the release notes (Fathom-SCL release 1.0, "Known issues").
 - A path split between two layout runs with logic on both sides is timed
   only before placement (Fathom-SCL design notes, "Port budget"). This is a
   sign-off gap, not a data fault.
+- `make test-pbch` fails, because fth_pbch, the unit of PBCH combining, is
+  not in the tree yet and its file list `rtl/fth_pbch.f` is missing. The
+  testbench and the model are written from the specification ahead of the
+  unit. Release 1.0 builds no PBCH job, so this cannot change one of its
+  results.
 - PE regrouping while fewer than eight paths live is not built. It would
   only shorten decodes, and the latency target is met without it.
 - With the older frame first, the engine-bound runs are slower but far
