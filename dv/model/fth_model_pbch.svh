@@ -23,10 +23,13 @@ typedef int fth_pbch_llrs_t[];
 class fth_pbch_code;
 
   // Table 7.1.1-1, G(j) for j = 0 to 31
+  // verilog_format: off
   localparam int PATTERN[32] = '{
       16, 23, 18, 17, 8, 30, 10, 6, 24, 7, 0, 5, 3, 2, 1, 4,
       9, 11, 12, 13, 14, 15, 19, 20, 21, 22, 25, 26, 27, 28, 29, 31
   };
+  // verilog_format: on
+
 
   // Interleaver slots j of the timing bits
   localparam int SLOT_SFN_BIT3 = 6;
@@ -70,7 +73,7 @@ class fth_pbch_code;
     built = 1'b1;
     for (int i = 0; i < PBCH_MODEL_A; i++) begin
       bit [31:0] single;
-      single = 32'(1) << i;
+      single  = 32'(1) << i;
       unit[i] = encode_direct(single);
     end
   endfunction
@@ -202,7 +205,7 @@ class fth_pbch_code;
   // 864 transmitted bits of a payload a', the stored order repeated
   static function void transmitted(bit [31:0] a_prime, output bit coded[]);
     fth_pbch_word512_t word;
-    word = encode(a_prime);
+    word  = encode(a_prime);
     coded = new[PBCH_MODEL_E];
     foreach (coded[k]) coded[k] = word[k%PBCH_MODEL_N];
   endfunction
@@ -261,7 +264,9 @@ class fth_pbch_job;
   function int max_dist();
     int value;
     value = 0;
-    for (int s = 0; s < PBCH_MODEL_SLOTS; s++) if (old_mask[s] && distance[s] > value) value = distance[s];
+    for (int s = 0; s < PBCH_MODEL_SLOTS; s++) begin
+      if (old_mask[s] && distance[s] > value) value = distance[s];
+    end
     return value;
   endfunction
 
@@ -330,8 +335,18 @@ class fth_pbch_job;
   function string describe();
     return $sformatf(
         "seq %0d cell %0d lmax %0d new %0d/%0d old %b dist %0d %0d %0d %0d hyps %h",
-        seq, cell_id, lmax_code, new_burst, new_slot, old_mask, distance[0], distance[1], distance[2],
-        distance[3], hyp_mask);
+        seq,
+        cell_id,
+        lmax_code,
+        new_burst,
+        new_slot,
+        old_mask,
+        distance[0],
+        distance[1],
+        distance[2],
+        distance[3],
+        hyp_mask
+    );
   endfunction
 endclass
 
@@ -416,8 +431,8 @@ class fth_pbch_result;
     beat[39:32] = 8'(PBCH_MODEL_A);
     beat[55:52] = 4'(p);
     if (carries_payload()) begin
-      beat[51:40] = 12'(metric);
-      beat[95:64] = payload;
+      beat[51:40]  = 12'(metric);
+      beat[95:64]  = payload;
       beat[127:96] = raw;
     end
     return beat;

@@ -102,9 +102,7 @@ module tb_pbch;
   // PORT RULES
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!bus.rst_n);
-
-  outputs_known :
+  default disable iff (!bus.rst_n); outputs_known :
   assert property (!$isunknown(
       {
         bus.idle,
@@ -121,13 +119,23 @@ module tb_pbch;
       }
   ));
 
-  payloads_known :
-  assert property ((bus.bank_wr_valid |-> !$isunknown(bus.bank_wr)) and
-                   (bus.scramble_valid |-> !$isunknown(bus.scramble)) and
-                   (bus.log_valid |-> !$isunknown(bus.log_word)) and
-                   (bus.hyp_valid |-> !$isunknown({bus.hyp_index, bus.hyp_corr})) and
-                   (bus.fail_valid |-> !$isunknown(bus.fail_index)) and
-                   (bus.burst_out_valid |-> !$isunknown(bus.burst_out_code)));
+  bank_write_known :
+  assert property (bus.bank_wr_valid |-> !$isunknown(bus.bank_wr));
+
+  masks_known :
+  assert property (bus.scramble_valid |-> !$isunknown(bus.scramble));
+
+  log_word_known :
+  assert property (bus.log_valid |-> !$isunknown(bus.log_word));
+
+  hyp_event_known :
+  assert property (bus.hyp_valid |-> !$isunknown({bus.hyp_index, bus.hyp_corr}));
+
+  fail_event_known :
+  assert property (bus.fail_valid |-> !$isunknown(bus.fail_index));
+
+  burst_code_known :
+  assert property (bus.burst_out_valid |-> !$isunknown(bus.burst_out_code));
 
   log_held :
   assert property (bus.log_valid && !bus.log_ready |=> bus.log_valid && $stable(bus.log_word));

@@ -64,34 +64,41 @@ class tb_checker;
 
     board.scope = job.describe();
     jobs++;
-    hyps = job.model.hyp_count();
+    hyps  = job.model.hyp_count();
     total = WORDS * hyps;
-    stop = (job.stop_cycle >= 0 && job.stop_cycle < job.done_cycle) ? job.stop_cycle : NEVER;
+    stop  = (job.stop_cycle >= 0 && job.stop_cycle < job.done_cycle) ? job.stop_cycle : NEVER;
     if (stop != NEVER) stopped++;
     combines = job.combines();
 
     // Masks and the job's start
-    board.check(job.scramble_count == 1, $sformatf(
-                "%0d o_scramble_valid pulses", job.scramble_count));
+    board.check(job.scramble_count == 1, $sformatf("%0d o_scramble_valid pulses", job.scramble_count
+                ));
     board.check(job.scramble_value == job.model.masks_packed(), $sformatf(
                 "o_scramble %h, model %h", job.scramble_value, job.model.masks_packed()));
-    board.check(job.scramble_cycle >= job.start_cycle &&
-                job.scramble_cycle <= job.start_cycle + MASK_LIMIT, $sformatf(
-                "masks %0d cycles after the start", job.scramble_cycle - job.start_cycle));
+    board.check(
+        job.scramble_cycle >= job.start_cycle && job.scramble_cycle <= job.start_cycle + MASK_LIMIT,
+        $sformatf("masks %0d cycles after the start", job.scramble_cycle - job.start_cycle));
     if (job.model.new_burst) begin
       board.check(!job.valid_after_start[job.model.new_slot], $sformatf(
                   "slot %0d still valid after the start", job.model.new_slot));
     end
-    board.check(job.idle_high == 0, $sformatf("o_idle high in %0d cycles of the job", job.idle_high));
+    board.check(job.idle_high == 0, $sformatf("o_idle high in %0d cycles of the job", job.idle_high
+                ));
 
     // Burst outcome, passed on once
     if (job.model.new_burst) begin
       board.check(job.burst_in_cycle >= 0, "the job ended before its burst outcome was sent");
-      board.check(job.burst_out_count == 1 && job.burst_out_code == job.burst_in_code &&
-                  job.burst_out_cycle >= job.burst_in_cycle, $sformatf(
-                  "%0d burst outcomes, code %0d in cycle %0d, sent code %0d in cycle %0d",
-                  job.burst_out_count, job.burst_out_code, job.burst_out_cycle,
-                  job.burst_in_code, job.burst_in_cycle));
+      board.check(
+          job.burst_out_count == 1 && job.burst_out_code == job.burst_in_code &&
+                  job.burst_out_cycle >= job.burst_in_cycle,
+          $sformatf(
+          "%0d burst outcomes, code %0d in cycle %0d, sent code %0d in cycle %0d",
+          job.burst_out_count,
+          job.burst_out_code,
+          job.burst_out_cycle,
+          job.burst_in_code,
+          job.burst_in_cycle
+          ));
       if (job.burst_in_code >= 0) burst_codes[job.burst_in_code]++;
     end else begin
       board.check(job.burst_out_count == 0, "burst outcome of a job without a new burst");
@@ -127,16 +134,23 @@ class tb_checker;
     end
 
     // Start of combining
-    trigger = max_of(job.model.new_burst ? job.burst_in_cycle : job.start_cycle, job.scramble_cycle);
+    trigger =
+        max_of(job.model.new_burst ? job.burst_in_cycle : job.start_cycle, job.scramble_cycle);
     if (!combines) begin
-      board.check(job.writes.size() == 0 && job.uncorr_incs.size() == 0 &&
-                  job.corr_incs.size() == 0, $sformatf(
-                  "store read or bank write after burst outcome %0d", job.burst_in_code));
+      board.check(
+          job.writes.size() == 0 && job.uncorr_incs.size() == 0 && job.corr_incs.size() == 0,
+          $sformatf("store read or bank write after burst outcome %0d", job.burst_in_code));
     end else if (first >= 0) begin
-      board.check(first - 4 > job.start_cycle && first - 4 >= job.scramble_cycle &&
-                  (!job.model.new_burst || first - 4 > job.burst_in_cycle), $sformatf(
-                  "first read in cycle %0d, start in %0d, burst outcome in %0d, masks in %0d",
-                  first - 4, job.start_cycle, job.burst_in_cycle, job.scramble_cycle));
+      board.check(
+          first - 4 > job.start_cycle && first - 4 >= job.scramble_cycle &&
+                  (!job.model.new_burst || first - 4 > job.burst_in_cycle),
+          $sformatf(
+          "first read in cycle %0d, start in %0d, burst outcome in %0d, masks in %0d",
+          first - 4,
+          job.start_cycle,
+          job.burst_in_cycle,
+          job.scramble_cycle
+          ));
       board.check(first - 4 <= trigger + READ_LIMIT, $sformatf(
                   "first read %0d cycles after the burst outcome or masks", first - 4 - trigger));
     end else begin
@@ -147,7 +161,12 @@ class tb_checker;
     // Bank writes, word by word against the model
     board.check(job.writes.size() == writes, $sformatf(
                 "%0d bank writes, expected %0d (first read %0d, stop %0d, failing read %0d)",
-                job.writes.size(), writes, first - 4, stop, fail_read));
+                job.writes.size(),
+                writes,
+                first - 4,
+                stop,
+                fail_read
+                ));
     foreach (job.writes[k]) begin
       int h;
       int w;
@@ -160,12 +179,22 @@ class tb_checker;
       for (int lane = 0; lane < LANES; lane++) begin
         if (job.writes[k].lanes[lane] != cands[h][LANES*w+lane] && bad < 0) bad = lane;
       end
-      board.check(job.writes[k].cycle == first + k && job.writes[k].word == k &&
-                  job.writes[k].bank == job.model.bank && bad < 0, $sformatf(
-                  "bank write %0d in cycle %0d: bank %0d word %0d, expected bank %0d word %0d in cycle %0d, lane %0d is %0d, model %0d",
-                  k, job.writes[k].cycle, job.writes[k].bank, job.writes[k].word,
-                  job.model.bank, k, first + k, (bad < 0) ? 0 : bad,
-                  (bad < 0) ? 0 : job.writes[k].lanes[bad], (bad < 0) ? 0 : cands[h][LANES*w+bad]));
+      board.check(
+          job.writes[k].cycle == first + k && job.writes[k].word == k &&
+                  job.writes[k].bank == job.model.bank && bad < 0,
+          $sformatf(
+          "bank write %0d in cycle %0d: bank %0d word %0d, expected bank %0d word %0d in cycle %0d, lane %0d is %0d, model %0d",
+          k,
+          job.writes[k].cycle,
+          job.writes[k].bank,
+          job.writes[k].word,
+          job.model.bank,
+          k,
+          first + k,
+          (bad < 0) ? 0 : bad,
+          (bad < 0) ? 0 : job.writes[k].lanes[bad],
+          (bad < 0) ? 0 : cands[h][LANES*w+bad]
+          ));
     end
     candidates += writes / WORDS;
 
@@ -183,12 +212,21 @@ class tb_checker;
         if (slots_with(job, i % WORDS, first - 4 + i, 1) != '0) corr = 1'b1;
       end
       board.check(h >= next_hyp && h < hyps && WORDS * (h + 1) <= writes, $sformatf(
-                  "event of hypothesis %0d, expected %0d or later with %0d words written", h,
-                  next_hyp, writes));
-      board.check(job.hyps[e].cycle >= last + 1 && job.hyps[e].cycle <= last + 2 &&
-                  job.hyps[e].cycle <= stop, $sformatf(
-                  "event of hypothesis %0d in cycle %0d, its last write in %0d, stop in %0d", h,
-                  job.hyps[e].cycle, last, stop));
+                  "event of hypothesis %0d, expected %0d or later with %0d words written",
+                  h,
+                  next_hyp,
+                  writes
+                  ));
+      board.check(
+          job.hyps[e].cycle >= last + 1 && job.hyps[e].cycle <= last + 2 &&
+                  job.hyps[e].cycle <= stop,
+          $sformatf(
+          "event of hypothesis %0d in cycle %0d, its last write in %0d, stop in %0d",
+          h,
+          job.hyps[e].cycle,
+          last,
+          stop
+          ));
       board.check(job.hyps[e].cycle > job.scramble_cycle, "hypothesis event before the masks");
       board.check(job.hyps[e].corr == corr, $sformatf(
                   "o_hyp_corr %0d for hypothesis %0d, expected %0d", job.hyps[e].corr, h, corr));
@@ -212,11 +250,17 @@ class tb_checker;
       r = first - 4 + fail_read;
       store_errors++;
       if (r + 6 <= stop) begin
-        board.check(job.fails.size() == 1 && job.fails[0].cycle == r + 6 &&
-                    job.fails[0].index == fail_read / WORDS, $sformatf(
-                    "%0d o_fail_valid, first in cycle %0d for hypothesis %0d, expected cycle %0d hypothesis %0d",
-                    job.fails.size(), (job.fails.size() != 0) ? job.fails[0].cycle : -1,
-                    (job.fails.size() != 0) ? job.fails[0].index : -1, r + 6, fail_read / WORDS));
+        board.check(
+            job.fails.size() == 1 && job.fails[0].cycle == r + 6 &&
+                    job.fails[0].index == fail_read / WORDS,
+            $sformatf(
+            "%0d o_fail_valid, first in cycle %0d for hypothesis %0d, expected cycle %0d hypothesis %0d",
+            job.fails.size(),
+            (job.fails.size() != 0) ? job.fails[0].cycle : -1,
+            (job.fails.size() != 0) ? job.fails[0].index : -1,
+            r + 6,
+            fail_read / WORDS
+            ));
       end else begin
         board.check(job.fails.size() == 0, "o_fail_valid after the stop");
       end
@@ -224,7 +268,8 @@ class tb_checker;
       foreach (job.uncorr_incs[k]) begin
         got += job.uncorr_incs[k].value;
         board.check(job.uncorr_incs[k].cycle == r + 1, $sformatf(
-                    "uncorrectable count in cycle %0d, the read in %0d", job.uncorr_incs[k].cycle, r));
+                    "uncorrectable count in cycle %0d, the read in %0d", job.uncorr_incs[k].cycle, r
+                    ));
       end
       board.check(got == $countones(failing), $sformatf(
                   "%0d uncorrectable reads counted, expected %0d", got, $countones(failing)));
@@ -232,7 +277,9 @@ class tb_checker;
     end else begin
       board.check(job.fails.size() == 0 && job.uncorr_incs.size() == 0, $sformatf(
                   "%0d o_fail_valid and %0d uncorrectable counts without a failing read",
-                  job.fails.size(), job.uncorr_incs.size()));
+                  job.fails.size(),
+                  job.uncorr_incs.size()
+                  ));
     end
 
     // Corrected reads, one per slot and read. The failing read counts its
@@ -243,7 +290,8 @@ class tb_checker;
     end
     got = 0;
     foreach (job.corr_incs[k]) got += job.corr_incs[k].value;
-    board.check(got == exp_corr, $sformatf("%0d corrected reads counted, expected %0d", got, exp_corr));
+    board.check(got == exp_corr, $sformatf(
+                "%0d corrected reads counted, expected %0d", got, exp_corr));
     corrected += exp_corr;
 
     // LOG_STORE entries in slot order
@@ -279,25 +327,33 @@ class tb_checker;
     if (job.logs.size() != 0) owed = max_of(owed, job.logs[$].cycle);
     board.check(job.done_cycle > last_write && job.done_cycle >= owed, $sformatf(
                 "o_done_valid in cycle %0d, last bank write in %0d, last owed item in %0d",
-                job.done_cycle, last_write, owed));
-    if (job.fails.size() != 0) board.check(job.done_cycle >= job.fails[0].cycle, "o_done_valid before o_fail_valid");
+                job.done_cycle,
+                last_write,
+                owed
+                ));
+    if (job.fails.size() != 0)
+      board.check(job.done_cycle >= job.fails[0].cycle, "o_done_valid before o_fail_valid");
     if (stop != NEVER) begin
       board.check(job.done_cycle <= max_of(stop + STOP_LIMIT, owed + 2), $sformatf(
                   "o_done_valid %0d cycles after the stop, last owed item %0d cycles after it",
-                  job.done_cycle - stop, owed - stop));
+                  job.done_cycle - stop,
+                  owed - stop
+                  ));
     end else begin
       int busy;
       busy = max_of(last_write, owed);
       if (job.fails.size() != 0) busy = max_of(busy, job.fails[0].cycle);
-      board.check(job.done_cycle <= busy + END_LIMIT, $sformatf(
-                  "o_done_valid %0d cycles after the last write, report or owed item",
-                  job.done_cycle - busy));
+      board.check(
+          job.done_cycle <= busy + END_LIMIT, $sformatf(
+          "o_done_valid %0d cycles after the last write, report or owed item", job.done_cycle - busy
+          ));
     end
   endfunction
 
   function void summary();
-    $display("tb_pbch: %0d jobs, %0d candidates written, %0d stopped, %0d uncorrectable reads, %0d corrected reads, %0d log entries",
-             jobs, candidates, stopped, store_errors, corrected, log_entries);
+    $display(
+        "tb_pbch: %0d jobs, %0d candidates written, %0d stopped, %0d uncorrectable reads, %0d corrected reads, %0d log entries",
+        jobs, candidates, stopped, store_errors, corrected, log_entries);
     $display("tb_pbch: burst outcomes: stored %0d, LLR error %0d, memory error %0d, closed %0d",
              burst_codes[0], burst_codes[1], burst_codes[2], burst_codes[3]);
   endfunction

@@ -63,11 +63,11 @@ package tb_pbch_pkg;
 
   typedef enum int {
     FAULT_NONE,
-    FAULT_SINGLE,       // single flips, before the start and while combining
-    FAULT_DOUBLE_EARLY, // double flip in an older slot before the start
-    FAULT_DOUBLE_LATE,  // double flip ahead of the combiner's reads
-    FAULT_DOUBLE_TWO,   // double flips in one word of two slots
-    FAULT_DOUBLE_EDGE   // double flip in words 0 to 4 of a hypothesis above 0
+    FAULT_SINGLE,        // single flips, before the start and while combining
+    FAULT_DOUBLE_EARLY,  // double flip in an older slot before the start
+    FAULT_DOUBLE_LATE,   // double flip ahead of the combiner's reads
+    FAULT_DOUBLE_TWO,    // double flips in one word of two slots
+    FAULT_DOUBLE_EDGE    // double flip in words 0 to 4 of a hypothesis above 0
   } tb_fault_e;
 
   // What a test asks for. The job itself is drawn when it starts, against
@@ -196,8 +196,14 @@ package tb_pbch_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("%s (%s, stop %s at %0d, fault %s)", label, model.describe(),
-                       stop_plan.name(), stop_at, fault.name());
+      return $sformatf(
+          "%s (%s, stop %s at %0d, fault %s)",
+          label,
+          model.describe(),
+          stop_plan.name(),
+          stop_at,
+          fault.name()
+      );
     endfunction
   endclass
 
@@ -323,7 +329,9 @@ package tb_pbch_pkg;
       item.model.slot = rng.range(0, NUM_SLOTS - 1);
       item.model.bank = rng.range(0, NUM_BANKS - 1);
       item.model.seq = rng.range(0, 65535);
-      case (rng.range(0, 9))
+      case (rng.range(
+          0, 9
+      ))
         0: item.model.cell_id = 0;
         1: item.model.cell_id = PBCH_MODEL_CELL_MAX;
         default: item.model.cell_id = rng.range(0, PBCH_MODEL_CELL_MAX);
@@ -343,7 +351,9 @@ package tb_pbch_pkg;
       if (!item.model.new_burst && item.model.old_mask == '0)
         item.model.old_mask[pick_slot(usable)] = 1'b1;
       for (int s = 0; s < SLOTS; s++) begin
-        case (rng.range(0, 5))
+        case (rng.range(
+            0, 5
+        ))
           0: item.model.distance[s] = 0;
           1: item.model.distance[s] = 15;
           2: item.model.distance[s] = 4 * rng.range(1, 3);
@@ -356,11 +366,11 @@ package tb_pbch_pkg;
       style = (plan.hyp_style >= 0) ? plan.hyp_style : rng.range(0, 3);
       item.model.hyp_mask = '0;
       case (style)
-        0: item.model.hyp_mask[rng.range(largest, HYPS - 1)] = 1'b1;
+        0: item.model.hyp_mask[rng.range(largest, HYPS-1)] = 1'b1;
         1: for (int p = largest; p < HYPS; p++) item.model.hyp_mask[p] = 1'b1;
         default: begin
           for (int p = largest; p < HYPS; p++) item.model.hyp_mask[p] = rng.chance(40);
-          if (item.model.hyp_mask == '0) item.model.hyp_mask[rng.range(largest, HYPS - 1)] = 1'b1;
+          if (item.model.hyp_mask == '0) item.model.hyp_mask[rng.range(largest, HYPS-1)] = 1'b1;
         end
       endcase
       item.model.make_masks();
@@ -412,7 +422,8 @@ package tb_pbch_pkg;
       foreach (values[j]) begin
         int v;
         v = (coded[j] ? -40 : 40) + rng.range(-spread, spread);
-        if (j < PBCH_MODEL_E - PBCH_MODEL_N) v += (coded[j] ? -40 : 40) + rng.range(-spread, spread);
+        if (j < PBCH_MODEL_E - PBCH_MODEL_N)
+          v += (coded[j] ? -40 : 40) + rng.range(-spread, spread);
         values[j] = (v > LLR_MAX) ? LLR_MAX : ((v < -LLR_MAX) ? -LLR_MAX : v);
       end
       return values;
@@ -449,13 +460,13 @@ package tb_pbch_pkg;
         drawn = make_job(plans[0]);
         if (early_faults(drawn)) return;
       end
-      item = drawn;
+      item  = drawn;
       drawn = null;
       void'(plans.pop_front());
       if (plans.size() != 0) gap_left = plans[0].gap;
-      board.check(vif.slot_valid == store.model.valid, $sformatf(
-                  "o_slot_valid %b before %s, expected %b", vif.slot_valid, item.label,
-                  store.model.valid));
+      board.check(
+          vif.slot_valid == store.model.valid, $sformatf(
+          "o_slot_valid %b before %s, expected %b", vif.slot_valid, item.label, store.model.valid));
       vif.job_valid = 1'b1;
       vif.job = pack_job(item.model);
       vif.stop_valid = item.stop_plan == STOP_AT_START;
@@ -510,8 +521,8 @@ package tb_pbch_pkg;
       end
 
       vif.store_wr_valid = 1'b1;
-      vif.store_wr.slot = 2'(job.model.new_slot);
-      vif.store_wr.word = 5'(job.order[next_write]);
+      vif.store_wr.slot  = 2'(job.model.new_slot);
+      vif.store_wr.word  = 5'(job.order[next_write]);
       for (int k = 0; k < LANES; k++) begin
         vif.store_wr.data[k] = LLR_W'(job.burst[LANES*job.order[next_write]+k]);
       end
@@ -549,7 +560,7 @@ package tb_pbch_pkg;
 
       // fth_llr can close the burst a cycle ahead of the stop.
       if (job.closed_first && outcome_owed && next_write < WORDS && !llr_closed) begin
-        llr_closed = 1'b1;
+        llr_closed   = 1'b1;
         outcome_wait = 0;
         return;
       end
@@ -564,10 +575,10 @@ package tb_pbch_pkg;
       first = rng.range(0, CODE_BITS - 1);
       if (bits == 2) first = MACRO_WIDTH * (first / MACRO_WIDTH) + rng.range(0, 40);
       if (first + bits > CODE_BITS) first = CODE_BITS - bits;
-      vif.door_mask = slots;
-      vif.door_word = word;
-      vif.door_first = first;
-      vif.door_count = bits;
+      vif.door_mask   = slots;
+      vif.door_word   = word;
+      vif.door_first  = first;
+      vif.door_count  = bits;
       vif.door_toggle = ~vif.door_toggle;
       for (int s = 0; s < SLOTS; s++) if (slots[s]) store.flips[s][word] += bits;
       if (job != null) job.flips.push_back('{cycle + 1, slots, word, bits});
@@ -580,7 +591,9 @@ package tb_pbch_pkg;
       int word;
       if (item.model.old_mask == '0) return 1'b0;
       if (item.fault == FAULT_SINGLE) begin
-        repeat (rng.range(1, 3)) begin
+        repeat (rng.range(
+            1, 3
+        )) begin
           slot = pick_slot(item.model.old_mask);
           word = rng.range(0, WORDS - 1);
           if (store.flips[slot][word] == 0) doors.push_back('{0, 4'(1 << slot), word, 1});
@@ -621,7 +634,7 @@ package tb_pbch_pkg;
       end
       if (job.fault_done) return;
       if (job.fault == FAULT_NONE || job.fault == FAULT_DOUBLE_EARLY) return;
-      now = cycle + 1;
+      now   = cycle + 1;
       total = WORDS * job.model.hyp_count();
       slots = job.combined_slots();
       index = int'(now - read_cycle(0)) + rng.range(3, 29);
@@ -658,7 +671,7 @@ package tb_pbch_pkg;
     endfunction
 
     // MONITOR
-    function void sample();
+    function void sample ();
       cycle++;
       if (!vif.rst_n) return;
 
@@ -695,8 +708,11 @@ package tb_pbch_pkg;
       if (job == null && vif.slot_valid != store.model.valid) begin
         valid_mismatches++;
         if (valid_mismatches <= 5)
-          board.check(1'b0, $sformatf("o_slot_valid %b with no job in the unit, expected %b",
-                                      vif.slot_valid, store.model.valid));
+          board.check(1'b0, $sformatf(
+                      "o_slot_valid %b with no job in the unit, expected %b",
+                      vif.slot_valid,
+                      store.model.valid
+                      ));
       end
       if (job == null) begin
         if (vif.bank_wr_valid || vif.hyp_valid || vif.fail_valid || vif.scramble_valid ||
@@ -704,9 +720,17 @@ package tb_pbch_pkg;
             vif.ecc_uncorr_inc != 0 || !vif.idle) begin
           board.check(1'b0, $sformatf(
                       "output with no job in the unit: bank %b hyp %b fail %b scramble %b burst %b done %b log %b ecc %0d/%0d idle %b",
-                      vif.bank_wr_valid, vif.hyp_valid, vif.fail_valid, vif.scramble_valid,
-                      vif.burst_out_valid, vif.done_valid, vif.log_valid, vif.ecc_corr_inc,
-                      vif.ecc_uncorr_inc, vif.idle));
+                      vif.bank_wr_valid,
+                      vif.hyp_valid,
+                      vif.fail_valid,
+                      vif.scramble_valid,
+                      vif.burst_out_valid,
+                      vif.done_valid,
+                      vif.log_valid,
+                      vif.ecc_corr_inc,
+                      vif.ecc_uncorr_inc,
+                      vif.idle
+                      ));
         end
         return;
       end
@@ -750,8 +774,8 @@ package tb_pbch_pkg;
         return;
       end
       if (cycle - job.start_cycle > job_limit && !hung) begin
-        board.check(1'b0, $sformatf("%s: no o_done_valid within %0d cycles", job.describe(),
-                                    job_limit));
+        board.check(1'b0, $sformatf(
+                    "%s: no o_done_valid within %0d cycles", job.describe(), job_limit));
         hung = 1'b1;
       end
     endfunction
@@ -774,7 +798,7 @@ package tb_pbch_pkg;
     task run();
       forever begin
         @(posedge vif.clk);
-        sample();
+        sample ();
         @(negedge vif.clk);
         if (reset_left > 0) begin
           if (vif.rst_n) reset();
@@ -791,7 +815,7 @@ package tb_pbch_pkg;
           continue;
         end
         first_cycle = !vif.rst_n;
-        vif.rst_n = 1'b1;
+        vif.rst_n   = 1'b1;
         if (scrub_left > 0) scrub_left--;
         vif.scrub_busy = scrub_left > 0;
         drive();

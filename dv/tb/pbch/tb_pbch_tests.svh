@@ -203,7 +203,8 @@ class tb_pbch_tests;
       item = plan($sformatf("random %0d", n));
       item.no_new = rng.chance(15);
       if (rng.chance(25)) random_stop(item);
-      if (rng.chance(30)) item.fault = tb_fault_e'(rng.range(int'(FAULT_SINGLE), int'(FAULT_DOUBLE_EDGE)));
+      if (rng.chance(30))
+        item.fault = tb_fault_e'(rng.range(int'(FAULT_SINGLE), int'(FAULT_DOUBLE_EDGE)));
       if (rng.chance(10)) item.burst = rng.chance(50) ? PLAN_LLR_ERROR : PLAN_MEM_ERROR;
       env.plans.push_back(item);
     end
