@@ -362,6 +362,7 @@ module tb_vectors;
     fth_pbch_llrs_t model;
     fth_pbch_word512_t flips;
     fth_pbch_result result;
+    bit [127:0] beat;
     string diff;
 
     where = {where, " (", item.name, ")"};
@@ -452,6 +453,19 @@ module tb_vectors;
                result.code == ((value == p) ? int'(HYP_DETECTED) : PBCH_MODEL_HYP_TIMING),
                $sformatf("%s: post-processing under p %0d gives %h position %0d code %0d", where,
                          p, result.payload, result.position, result.code));
+
+        // Record fields of that outcome, and of a CRC failure, which carries p alone
+        beat = result.record_beat(item.cands - 1, 1'b0);
+        record(beat[3:0] == 4'(result.code) && beat[13:8] == 6'(item.cands - 1) &&
+               beat[19:14] == 6'(item.cands - 1) && beat[24:22] == 3'd3 && beat[39:32] == 8'd32 &&
+               beat[51:40] == 12'd100 && beat[55:52] == 4'(p) && beat[95:64] == pack32(bits) &&
+               beat[127:96] == item.raw, $sformatf("%s: record beat under p %0d is %h", where, p,
+                                                   beat));
+        result.post(item.job, p, int'(HYP_CRC_FAIL), item.raw, 100);
+        beat = result.record_beat(item.cands - 1, 1'b1);
+        record(beat[3:0] == 4'(HYP_CRC_FAIL) && beat[4] && beat[55:52] == 4'(p) &&
+               beat[51:40] == '0 && beat[127:64] == '0, $sformatf(
+               "%s: record beat of a CRC failure under p %0d is %h", where, p, beat));
       end
 
       default: record(1'b0, {where, ": unknown line ", tokens[0]});
