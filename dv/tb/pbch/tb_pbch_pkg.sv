@@ -133,12 +133,7 @@ package tb_pbch_pkg;
     tb_fault_e fault;
     int fault_read;  // read index of a flip made while combining
     int trailing_read;  // read after a failing one, which gets a single flip
-    int fault_slots[$];
     bit fault_done;
-
-    // A PBCH burst behind the new burst's LLRs, when it is one
-    int reference;
-    bit reference_bits[];
 
     // Observations
     int start_cycle;
@@ -160,7 +155,6 @@ package tb_pbch_pkg;
     tb_inc_t uncorr_incs[$];
     tb_log_t logs[$];
     tb_flip_t flips[$];  // made while the job ran
-    bit [3:0] valid_at_start;
     bit [3:0] valid_after_start;
     int idle_high;
     bit log_held;
@@ -181,7 +175,6 @@ package tb_pbch_pkg;
       burst_out_cycle = -1;
       done_cycle = -1;
       burst_out_code = -1;
-      reference = -1;
     endfunction
 
     function bit [3:0] combined_slots();
@@ -416,8 +409,6 @@ package tb_pbch_pkg;
       a_bar[28] = p[0];
       a_prime = fth_pbch_code::interleave(a_bar) ^ item.model.masks[fth_pbch_code::offset_of(p)];
       fth_pbch_code::transmitted(a_prime, coded);
-      item.reference = p;
-      item.reference_bits = coded;
       spread = rng.range(0, 60);
       foreach (values[j]) begin
         int v;
@@ -684,7 +675,6 @@ package tb_pbch_pkg;
         foreach (job.base_flips[s, w]) job.base_flips[s][w] = store.flips[s][w];
         foreach (job.store[s]) job.store[s] = store.model.llrs[s];
         if (vif.stop_valid) job.stop_cycle = cycle;
-        job.valid_at_start = vif.slot_valid;
       end else if (job != null && vif.stop_valid && job.stop_cycle < 0) begin
         job.stop_cycle = cycle;
       end
