@@ -67,7 +67,7 @@ package tb_pbch_pkg;
     FAULT_DOUBLE_EARLY,  // double flip in an older slot before the start
     FAULT_DOUBLE_LATE,   // double flip ahead of the combiner's reads
     FAULT_DOUBLE_TWO,    // double flips in one word of two slots
-    FAULT_DOUBLE_EDGE    // double flip in words 0 to 4 of a hypothesis above 0
+    FAULT_DOUBLE_EDGE    // double flip in the first or last words of a hypothesis
   } tb_fault_e;
 
   // What a test asks for. The job itself is drawn when it starts, against
@@ -379,9 +379,11 @@ package tb_pbch_pkg;
       item.fault = plan.fault;
       if (!item.model.new_burst && item.stop_plan inside {STOP_IN_BURST, STOP_BURST_END})
         item.stop_plan = STOP_AT_CYCLE;
-      if (item.fault == FAULT_DOUBLE_EDGE) begin
-        if (item.model.hyp_count() < 2) item.fault = FAULT_DOUBLE_LATE;
-        else item.fault_read = WORDS * rng.range(1, item.model.hyp_count() - 1) + rng.range(0, 4);
+      if (item.fault == FAULT_DOUBLE_EDGE && item.model.hyp_count() > 1 && rng.chance(50)) begin
+        item.fault_read = WORDS * rng.range(1, item.model.hyp_count() - 1) + rng.range(0, 4);
+      end else if (item.fault == FAULT_DOUBLE_EDGE) begin
+        item.fault_read = WORDS * rng.range(0, item.model.hyp_count() - 1) +
+            (rng.chance(50) ? 31 : rng.range(27, 30));
       end
       return item;
     endfunction
