@@ -366,7 +366,8 @@ For each hypothesis the file gives the flip pattern of each burst, taken from
 ``flip_pattern`` and compared with the difference of the two encoded bursts
 before it is written, the combined candidate summed at full width and limited
 once to [−127, 127], and the payload that the reference burst's a' gives when
-descrambled under that hypothesis, with the position read from it. The file
+descrambled under that hypothesis, with the position read from it. Each case
+also gives that a' and the burst's 512 coded bits in stored order. The file
 header lists the line kinds. ``tb_vectors`` checks the model's masks, flips,
 candidates and post-processing against every line.
 

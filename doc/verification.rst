@@ -442,9 +442,9 @@ affected by the difference.
 ``tb_vectors`` (``make test-vectors``) compares the model with every vector,
 in 2,151 checks, so the model's code construction follows the clause reading
 of the pre-freeze, as the vectors do. It also reads the PBCH combining cases
-of ``pbch_vectors.txt`` (Standard sources, "Combining vectors") in 1,973
-further checks, 4,124 in all, with the record fields of each post-processed
-payload.
+of ``pbch_vectors.txt`` (Standard sources, "Combining vectors") in 2,013
+further checks, 4,164 in all, with the reference burst's codeword and the
+record fields of each post-processed payload.
 
 Testbench
 ^^^^^^^^^

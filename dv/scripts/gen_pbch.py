@@ -734,7 +734,8 @@ def vector_case(rng, number):
         "name": f"pbch{number:03d}", "cell_id": cell_id, "l_max": l_max, "mib": mib,
         "position": position, "new_burst": new_burst, "new_slot": new_slot,
         "old_mask": sum(1 << s for s in old_slots), "distance": distance,
-        "hyp_mask": hyp_mask, "raw": reference["scrambled"], "masks": masks,
+        "hyp_mask": hyp_mask, "raw": reference["scrambled"], "code": reference["stored"],
+        "masks": masks,
         "bursts": bursts, "hypotheses": hypotheses,
     }
 
@@ -756,6 +757,7 @@ def write_vectors(out_dir):
         "# one case is a case line followed by its other lines, in this order:",
         "#   case id cell_id l_max mib position new_burst new_slot old_mask d0 d1 d2 d3 hyp_mask",
         "#   raw bits           a' of the reference burst",
+        "#   code bits          its 512 coded bits in stored order",
         "#   mask v bits        m[v] for v = 0 to 3",
         "#   burst slot d llrs  stored LLRs of each burst in slot order, d half-frames back",
         "#   flip p slot bits   flip pattern of the burst in a slot under hypothesis p",
@@ -773,6 +775,7 @@ def write_vectors(out_dir):
             str(case["old_mask"])] + [str(d) for d in case["distance"]]
             + [f"{case['hyp_mask']:04x}"]))
         lines.append(f"raw {bit_text(case['raw'])}")
+        lines.append(f"code {bit_text(case['code'])}")
         for v, mask in enumerate(case["masks"]):
             lines.append(f"mask {v} {bit_text(mask)}")
         for slot, back, llrs in case["bursts"]:

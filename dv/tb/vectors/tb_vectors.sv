@@ -361,6 +361,7 @@ module tb_vectors;
     fth_pbch_llrs_t llrs;
     fth_pbch_llrs_t model;
     fth_pbch_word512_t flips;
+    fth_pbch_word512_t codeword;
     fth_pbch_result result;
     bit [127:0] beat;
     string diff;
@@ -373,6 +374,19 @@ module tb_vectors;
           return;
         end
         item.raw = pack32(bits);
+      end
+
+      "code": begin
+        if (tokens.size() != 2 || !parse_bits(tokens[1], PBCH_MODEL_N, bits)) begin
+          record(1'b0, {where, ": code line does not parse"});
+          return;
+        end
+        codeword = fth_pbch_code::encode(item.raw);
+        diff = "";
+        foreach (bits[j]) begin
+          if (bits[j] != codeword[j] && diff == "") diff = $sformatf("first difference at %0d", j);
+        end
+        record(diff == "", {where, ": stored codeword of the reference burst, ", diff});
       end
 
       "mask": begin
