@@ -797,12 +797,14 @@ package tb_pbch_pkg;
           reset_left--;
           vif.rst_n = 1'b0;
           vif.scrub_busy = 1'b1;
+          // fth_llr shares the reset and sends nothing in it. Stop pulses
+          // are noise that the unit must ignore with no job in it.
           vif.job_valid = 1'b0;
           vif.job = fth_pbch_job_t'({rng.next(), rng.next(), rng.next()});
           vif.stop_valid = rng.chance(50);
-          vif.store_wr_valid = rng.chance(50);
+          vif.store_wr_valid = 1'b0;
           vif.store_wr = fth_store_wr_t'({rng.next(), rng.next(), rng.next()});
-          vif.burst_in_valid = rng.chance(50);
+          vif.burst_in_valid = 1'b0;
           vif.log_ready = rng.chance(50);
           continue;
         end
