@@ -30,7 +30,6 @@ class fth_pbch_code;
   };
   // verilog_format: on
 
-
   // Interleaver slots j of the timing bits
   localparam int SLOT_SFN_BIT3 = 6;
   localparam int SLOT_SFN_BIT2 = 7;
