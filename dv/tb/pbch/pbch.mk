@@ -7,6 +7,7 @@ PBCH_SEEDS ?= 1 2
 PBCH_RTL_F ?= rtl/fth_pbch.f
 PBCH_SIM_F := rtl/fth_mem_sim.f
 PBCH_TB := \
+	rtl/pkg/fth_tables_pkg.sv \
 	dv/model/fth_model_pkg.sv \
 	dv/tb/pbch/tb_pbch_if.sv \
 	dv/tb/pbch/tb_pbch_pkg.sv \

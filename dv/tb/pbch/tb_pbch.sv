@@ -2,6 +2,7 @@ module tb_pbch;
 
   import fth_pkg::*;
   import fth_if_pkg::*;
+  import fth_pbch_pkg::*;
   import tb_pbch_pkg::*;
 
   localparam int TIMEOUT_CYCLES = 1_500_000;

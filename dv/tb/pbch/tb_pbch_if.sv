@@ -1,6 +1,7 @@
 interface tb_pbch_if
   import fth_pkg::*;
   import fth_if_pkg::*;
+  import fth_pbch_pkg::*;
 (
     input logic clk
 );

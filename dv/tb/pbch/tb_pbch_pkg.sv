@@ -2,6 +2,7 @@ package tb_pbch_pkg;
 
   import fth_pkg::*;
   import fth_if_pkg::*;
+  import fth_pbch_pkg::*;
   import fth_model_pkg::*;
 
   typedef virtual tb_pbch_if tb_pbch_vif;
@@ -478,7 +479,7 @@ package tb_pbch_pkg;
       if (model.new_burst) value.new_slot = 2'(model.new_slot);
       value.old_mask = model.old_mask;
       for (int s = 0; s < SLOTS; s++) begin
-        if (model.old_mask[s]) value.old_dist[s] = 4'(model.distance[s]);
+        if (model.old_mask[s]) value.distance[s] = 4'(model.distance[s]);
       end
       value.hyp_mask = model.hyp_mask;
       return value;
