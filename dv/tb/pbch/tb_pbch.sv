@@ -52,8 +52,12 @@ module tb_pbch;
   for (genvar s = 0; s < SLOTS; s++) begin : g_door_slot
     for (genvar col = 0; col < 3; col++) begin : g_door_col
       always @(bus.door_toggle) begin
-        if (bus.door_mask[s]) begin
-          for (int b = bus.door_first; b < bus.door_first + bus.door_count; b++) begin
+        if (bus.door_mask[s] || bus.door_single[s]) begin
+          for (
+              int b = bus.door_first;
+              b < bus.door_first + (bus.door_mask[s] ? bus.door_count : 1);
+              b++
+          ) begin
             if (b / MACRO_WIDTH == col) begin
               dut.u_store.g_slot[s].u_ram.g_macro.g_row[0].g_col[col].u_cell.g_macro.u_macro.flip_bit(
                   5'(bus.door_word), 6'(b % MACRO_WIDTH));
@@ -72,6 +76,7 @@ module tb_pbch;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     bus.door_toggle = 1'b0;
+    bus.door_single = '0;
     bus.rst_n = 1'b0;
     bus.scrub_busy = 1'b1;
     bus.job_valid = 1'b0;

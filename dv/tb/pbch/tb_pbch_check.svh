@@ -218,8 +218,7 @@ class tb_checker;
                   writes
                   ));
       board.check(
-          job.hyps[e].cycle >= last + 1 && job.hyps[e].cycle <= last + 2 &&
-                  job.hyps[e].cycle <= stop,
+          job.hyps[e].cycle == last + 2 && job.hyps[e].cycle <= stop,
           $sformatf(
           "event of hypothesis %0d in cycle %0d, its last write in %0d, stop in %0d",
           h,

@@ -42,8 +42,10 @@ interface tb_pbch_if
   fth_log_word_t                         log_word;
 
   // Backdoor bit flips, served by the testbench top: door_count code bits
-  // from door_first on, in one word of each slot of door_mask
+  // from door_first on, in one word of each slot of door_mask, and only the
+  // bit at door_first in the slots of door_single
   logic            [          3:0]       door_mask;
+  logic            [          3:0]       door_single;
   int                                    door_word;
   int                                    door_first;
   int                                    door_count;

@@ -15,8 +15,8 @@ package tb_pbch_pkg;
   localparam int MACRO_WIDTH = 46;  // fakeram_32x46
   localparam int MASK_LIMIT = 8;  // masks ready after the start
   localparam int STOP_LIMIT = 6;  // o_done_valid after a stop
-  localparam int END_LIMIT = 6;  // o_done_valid after the last owed item
-  localparam int READ_LIMIT = 4;  // first store read after the trigger
+  localparam int END_LIMIT = 3;  // o_done_valid after the last owed item
+  localparam int READ_LIMIT = 1;  // first store read after the trigger
   localparam int SCRUB_CYCLES = 2048;  // STATUS.SCRUB_BUSY after a reset
   localparam int NEVER = 32'h7fff_ffff;
 
@@ -564,18 +564,21 @@ package tb_pbch_pkg;
     endfunction
 
     // BACKDOOR
-    function void flip(bit [3:0] slots, int word, int bits);
+    function void flip(bit [3:0] slots, int word, int bits, bit [3:0] single = '0);
       int first;
       first = rng.range(0, CODE_BITS - 1);
       if (bits == 2) first = MACRO_WIDTH * (first / MACRO_WIDTH) + rng.range(0, 40);
       if (first + bits > CODE_BITS) first = CODE_BITS - bits;
       vif.door_mask   = slots;
+      vif.door_single = single;
       vif.door_word   = word;
       vif.door_first  = first;
       vif.door_count  = bits;
       vif.door_toggle = ~vif.door_toggle;
       for (int s = 0; s < SLOTS; s++) if (slots[s]) store.flips[s][word] += bits;
+      for (int s = 0; s < SLOTS; s++) if (single[s]) store.flips[s][word] += 1;
       if (job != null) job.flips.push_back('{cycle + 1, slots, word, bits});
+      if (job != null && single != '0) job.flips.push_back('{cycle + 1, single, word, 1});
     endfunction
 
     // Flips of older slots before the job starts, one a cycle. Returns 1
@@ -655,9 +658,18 @@ package tb_pbch_pkg;
           job.fault_done = 1'b1;
         end
         default: begin
-          slots = 4'(1 << pick_slot(slots));
+          bit [3:0] others;
+          others = slots;
+          slots  = 4'(1 << pick_slot(slots));
           if (store.flips[pick_slot(slots)][index%WORDS] != 0) return;
-          flip(slots, index % WORDS, 2);
+
+          // A single flip in another slot of the failing word, corrected
+          // and counted with the failing read
+          others &= ~slots;
+          for (int s = 0; s < SLOTS; s++) if (store.flips[s][index%WORDS] != 0) others[s] = 1'b0;
+          if (others != '0 && rng.chance(50)) others = 4'(1 << pick_slot(others));
+          else others = '0;
+          flip(slots, index % WORDS, 2, others);
           job.fault_done = 1'b1;
           if (index + 1 < total && rng.chance(50)) job.trailing_read = index + 1;
         end
