@@ -217,15 +217,13 @@ class tb_checker;
                   next_hyp,
                   writes
                   ));
-      board.check(
-          job.hyps[e].cycle == last + 2 && job.hyps[e].cycle <= stop,
-          $sformatf(
-          "event of hypothesis %0d in cycle %0d, its last write in %0d, stop in %0d",
-          h,
-          job.hyps[e].cycle,
-          last,
-          stop
-          ));
+      board.check(job.hyps[e].cycle == last + 2 && job.hyps[e].cycle <= stop, $sformatf(
+                  "event of hypothesis %0d in cycle %0d, its last write in %0d, stop in %0d",
+                  h,
+                  job.hyps[e].cycle,
+                  last,
+                  stop
+                  ));
       board.check(job.hyps[e].cycle > job.scramble_cycle, "hypothesis event before the masks");
       board.check(job.hyps[e].corr == corr, $sformatf(
                   "o_hyp_corr %0d for hypothesis %0d, expected %0d", job.hyps[e].corr, h, corr));
