@@ -75,9 +75,8 @@ class tb_checker;
                 ));
     board.check(job.scramble_value == job.model.masks_packed(), $sformatf(
                 "o_scramble %h, model %h", job.scramble_value, job.model.masks_packed()));
-    board.check(
-        job.scramble_cycle >= job.start_cycle && job.scramble_cycle <= job.start_cycle + MASK_LIMIT,
-        $sformatf("masks %0d cycles after the start", job.scramble_cycle - job.start_cycle));
+    board.check(job.scramble_cycle == job.start_cycle + MASK_LIMIT, $sformatf(
+                "masks %0d cycles after the start", job.scramble_cycle - job.start_cycle));
     if (job.model.new_burst) begin
       board.check(!job.valid_after_start[job.model.new_slot], $sformatf(
                   "slot %0d still valid after the start", job.model.new_slot));
@@ -142,7 +141,7 @@ class tb_checker;
           $sformatf("store read or bank write after burst outcome %0d", job.burst_in_code));
     end else if (first >= 0) begin
       board.check(
-          first - 4 > job.start_cycle && first - 4 >= job.scramble_cycle &&
+          first - 4 > job.start_cycle && first - 4 > job.scramble_cycle &&
                   (!job.model.new_burst || first - 4 > job.burst_in_cycle),
           $sformatf(
           "first read in cycle %0d, start in %0d, burst outcome in %0d, masks in %0d",

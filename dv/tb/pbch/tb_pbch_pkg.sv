@@ -13,7 +13,7 @@ package tb_pbch_pkg;
   localparam int HYPS = 16;
   localparam int CODE_BITS = 137;  // 128 data bits and 9 SECDED check bits
   localparam int MACRO_WIDTH = 46;  // fakeram_32x46
-  localparam int MASK_LIMIT = 8;  // masks ready after the start
+  localparam int MASK_LIMIT = 2;  // masks ready after the start
   localparam int STOP_LIMIT = 6;  // o_done_valid after a stop
   localparam int END_LIMIT = 3;  // o_done_valid after the last owed item
   localparam int READ_LIMIT = 1;  // first store read after the trigger
