@@ -203,8 +203,9 @@ reset                                           every slot cleared
 start of a job with NEW_BURST set, after its    NEW_SLOT cleared
 acceptance and before any LLR of its burst is
 stored
-new burst ends cleanly (right length, no        NEW_SLOT set
-ingest or staging error, batch not closed)
+fth_llr gives BURST_STORED (whole burst, no     NEW_SLOT set
+ingest or staging error, last write ahead of
+any close), also after a stop
 uncorrectable store error while combining       that slot cleared
 ==============================================  ==========================
 
@@ -384,8 +385,8 @@ Error log entry
 
 A new kind, 6 (LOG_STORE), is made for each store slot in which a combiner
 read finds an uncorrectable error. In ERRLOG_DATA0 its bits 5:4 give the
-store slot (in the engine field), bits 11:6 the hypothesis whose candidate
-was being formed, bit 12 the batch slot and bits 31:16 the batch sequence
+store slot (in the engine field), bits 11:6 the index ``h`` (not ``p``) of
+the hypothesis whose candidate was being formed, bit 12 the batch slot and bits 31:16 the batch sequence
 number.
 
 Aborts and errors
@@ -551,7 +552,9 @@ Scrambling masks
 ``m[v]`` for ``v`` of 0 to 3 is the 32-bit vector by which clause 7.1.2
 scrambles the payload of a burst with scrambling offset ``v``, for the job's
 CELL_ID and L_max, in the order of the payload entering CRC attachment, with
-zeros at the positions that the clause leaves unscrambled. It is built from
+zeros at the positions that the clause leaves unscrambled. Bit ``i`` of
+``m[v]`` is added to ``a'_i``, bit ``i`` of the payload entering CRC
+attachment (clause 7.1.3). It is built from
 the pseudo-random sequence of clause 5.2.1 of TS 38.211 (NR; Physical
 channels and modulation), with its initial value from the cell ID as clause
 7.1.2 gives. The sequence is linear in the 10 bits of the cell ID, so
@@ -637,7 +640,9 @@ of 32 inputs for ``O[1]`` to ``O[3]`` and two table rows for ``B_half`` and
 ``B_sfn``, and the flip selects of each burst are fixed for a whole
 hypothesis. Hypotheses follow each other without a gap, so a job of ``H``
 hypotheses reads for ``32 H`` cycles, and hypothesis ``h`` is ready
-``32 h + 37`` cycles after combining starts.
+``32 h + 37`` cycles after the first read. Its event comes in ``t + 6`` for
+the read of its last word in ``t``, so two cycles after that word is
+presented and one after fth_llr writes it.
 
 **Ports to fth_srch.** Every event is a one-cycle pulse without
 backpressure.
@@ -747,13 +752,18 @@ bits.
 With a new burst the unit waits for ``i_burst_valid``, which comes after the
 cycle of ``i_job_valid``, and passes the outcome on to fth_srch on
 ``o_burst_valid`` in the next cycle. BURST_STORED sets the valid bit at the
-end of the cycle of ``i_burst_valid`` and starts combining once the masks are
-ready, so the first read comes in the next cycle. Any other code ends
+end of the cycle of ``i_burst_valid``, also after a stop. Unless a stop came
+first, the first read comes in the cycle after the later of
+``i_burst_valid`` with BURST_STORED and ``o_scramble_valid``, or after
+``o_scramble_valid`` alone for a job without a new burst. Any other code ends
 the job, and fth_srch fails or has aborted its hypotheses. Combining runs to
 the last hypothesis unless a stop or a store error ends it.
-``o_done_valid`` comes when the masks have been sent, no bank or store write
-of the job is left, the burst outcome (if owed) has arrived and all
-LOG_STORE entries have been taken, and ``o_idle`` rises in the next cycle.
+Without a stop, ``o_done_valid`` comes in the cycle after the last of these:
+``o_scramble_valid``, ``o_burst_valid``, the last hypothesis event or
+``o_fail_valid``, and the cycle in which the last LOG_STORE entry is taken.
+It is therefore at most three cycles after the last bank write is presented
+and never in the cycle of a presented bank write. ``o_idle`` rises in the
+next cycle.
 
 **Stop.** ``i_stop_valid`` acts from the cycle of ``i_job_valid`` to the
 cycle before ``o_done_valid`` and is ignored at other times. fth_srch sends
@@ -769,7 +779,8 @@ burst cut by the close. A job stopped in its start cycle still clears the
 valid bit of NEW_SLOT, and its burst outcome is BURST_CLOSED.
 
 **Store error.** A word read in cycle ``t`` with an uncorrectable error is
-found in ``t + 1``. The read of ``t + 1`` is still made and is discarded
+found in ``t + 1``, where its corrected slots count in CNT_ECC_CORR beside its
+failing ones. The read of ``t + 1`` is still made and is discarded
 without being counted, and no read starts from ``t + 2``. The failing word
 and the discarded one are not written. The words read before ``t`` are
 written by ``t + 4``, and a candidate that they complete has its hypothesis
@@ -807,7 +818,7 @@ inside candidates 0 to ``H - 1`` of the job's bank, exactly one
 events in index order and none after a stop or in or after the cycle of
 ``o_fail_valid``, at most one ``o_fail_valid`` per job, one burst outcome per
 job with a new burst, exactly one ``o_done_valid`` per job, and no bank
-write after it.
+write presented in its cycle or after it.
 
 Changes to other units
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1016,20 +1027,22 @@ read ``i`` of the combiner four cycles before bank write ``i``. It checks:
 
 - each bank write, one a cycle in order without a gap: bank, word
   ``32 h + w`` and the 16 combined LLRs of the model's candidate
-- each hypothesis event one or two cycles after the last write of its
-  candidate, in index order, with ``o_hyp_corr``, and none after a stop or
+- each hypothesis event two cycles after the last write of its candidate is
+  presented, in index order, with ``o_hyp_corr``, and none after a stop or
   ``o_fail_valid``
-- one mask pulse within 8 cycles of the start, before any event, and one
+- one mask pulse two cycles after the start, before any event, and one
   burst outcome passed on with the code that came in
+- the first read in the cycle after the burst outcome or the masks, as
+  "Job sequence" gives it
 - after an uncorrectable read, ``o_fail_valid`` six cycles later with its
   hypothesis, the count in the cycle after the read, the valid bits, and the
   LOG_STORE entries in slot order, held steady while READY is low
-- corrected reads counted once per slot and read, and none for the read
-  discarded after a failing one
+- corrected reads counted once per slot and read, the failing read's
+  included, and none for the read discarded after a failing one
 - ``o_slot_valid`` against the model at every start and while no job is in
   the unit, with NEW_SLOT clear in the cycle after the start
-- one ``o_done_valid`` after the last write and every owed item, within 6
-  cycles of a stop, with ``o_idle`` low through the job, and no output
+- one ``o_done_valid`` after the last write and every owed item, within 3
+  cycles of the last of them without a stop and within 6 cycles of a stop, with ``o_idle`` low through the job, and no output
   while no job is in the unit
 
 ============  ===============================================================
@@ -1058,7 +1071,14 @@ resets        8 resets in mid-job, each followed by the scrub, a stop in the
 random        120 mixing all of the above, log READY at 40 %
 ============  ===============================================================
 
-The unit is not in the tree yet, so the test has not run on it.
+The testbench flips code bits through the backdoor of the macro models of
+store slot ``s`` at
+``dut.u_store.g_slot[s].u_ram.g_macro.g_row[0].g_col[c].u_cell.g_macro.u_macro``,
+code bit ``k`` of a word in column ``c = k / 46``. A change of that
+hierarchy in fth_pbch_store or the RAM wrapper must be made in the testbench
+too.
+
+The test passes on the unit with seeds 1 and 2.
 
 Decisions
 ~~~~~~~~~
@@ -1093,8 +1113,10 @@ Where the plan was silent or wrong we decided as follows.
   write and the combiner never writes a bank that fth_llr has not bound.
   Every slot reaches that cycle, stopped or not, so ``i_job_valid`` is
   always sent, and a stop that came earlier is sent with it.
-- A burst whose clean end meets an abort stays stored, because its outcome
-  follows its last write and nothing is torn.
+- A burst whose clean end meets an abort stays stored, and BURST_STORED sets
+  the valid bit even after a stop, because fth_llr sends it only after the
+  last write and ahead of any close, so the slot holds a whole burst and
+  fth_pbch needs no second rule.
 - Ingest of a PBCH job ends once, in the cycle in which candidate 0 ends,
   whole or malformed, unless a later batch's beat or a close ended it
   first. Without this, ingest of a batch ends only at the next batch's
@@ -1175,3 +1197,16 @@ Where the plan was silent or wrong we decided as follows.
 - ``i_stop_valid`` is ignored while no job is in the unit, because a slot
   can still stop after fth_pbch has finished its part, and the stop then
   has nothing to act on.
+- The read that fails counts its corrected slots, because all counts of a
+  read leave together in the cycle after it, and only the read behind it is
+  dropped.
+- Bit ``i`` of a mask scrambles ``a'_i``, because the CRC input and RAW are
+  in that order, so neither side reverses a mask.
+- The hypothesis event comes two cycles after its last word is presented,
+  one after fth_llr writes it, so a load started on the event never reads
+  ahead of that write.
+- LOG_STORE carries the index ``h`` rather than ``p``, because ``h`` names
+  the record and the bank candidate as the log's hypothesis field does for
+  PDCCH.
+- The first read follows the trigger by one cycle and ``o_done_valid`` the
+  last owed item by one, because both are single registered decisions.
