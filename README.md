@@ -226,11 +226,6 @@ in the release notes (Fathom-SCL release 1.0, "Known issues").
 - A path split between two layout runs with logic on both sides is timed
   only before placement (Fathom-SCL design notes, "Port budget"). This is a
   sign-off gap, not a data fault.
-- `make test-pbch` fails, because fth_pbch, the unit of PBCH combining, is
-  not in the tree yet and its file list `rtl/fth_pbch.f` is missing. The
-  testbench and the model are written from the specification ahead of the
-  unit. Release 1.0 builds no PBCH job, so this cannot change one of its
-  results.
 - PE regrouping while fewer than eight paths live is not built. It would
   only shorten decodes, and the latency target is met without it.
 - With the older frame first, the engine-bound runs are slower but far
