@@ -1059,11 +1059,12 @@ stops         80, three in four stopped at the start, in the burst, at its
 single flips  30 with single flips in older slots before the start and in
               any combined slot while combining
 store errors  52, four in five with double flips before the start, ahead of
-              the reads (half of them with a single flip in the next word),
-              in one word of two slots, or in words 0 to 4 of a hypothesis
-              above 0 or words 27 to 31 of any (half of them word 31), and
-              the fifth a new burst that refills a slot, the last 12 with
-              log READY at 3 %
+              the reads, in one word of two slots, or in words 0 to 4 of a
+              hypothesis above 0 or words 27 to 31 of any (half of them word
+              31), and the fifth a new burst that refills a slot, the last
+              12 with log READY at 3 %. A double flip ahead of the reads or at
+              the edges has, in half the cases each, a single flip in the
+              next word and one in another slot of its own word.
 meeting       30, three in four with a stop and a double flip that meet
 resets        8 resets in mid-job, each followed by the scrub, a stop in the
               first cycle after reset and a job in the first cycle after the
