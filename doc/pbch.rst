@@ -386,8 +386,8 @@ Error log entry
 A new kind, 6 (LOG_STORE), is made for each store slot in which a combiner
 read finds an uncorrectable error. In ERRLOG_DATA0 its bits 5:4 give the
 store slot (in the engine field), bits 11:6 the index ``h`` (not ``p``) of
-the hypothesis whose candidate was being formed, bit 12 the batch slot and bits 31:16 the batch sequence
-number.
+the hypothesis whose candidate was being formed, bit 12 the batch slot and
+bits 31:16 the batch sequence number.
 
 Aborts and errors
 ~~~~~~~~~~~~~~~~~
@@ -1042,8 +1042,9 @@ read ``i`` of the combiner four cycles before bank write ``i``. It checks:
 - ``o_slot_valid`` against the model at every start and while no job is in
   the unit, with NEW_SLOT clear in the cycle after the start
 - one ``o_done_valid`` after the last write and every owed item, within 3
-  cycles of the last of them without a stop and within 6 cycles of a stop, with ``o_idle`` low through the job, and no output
-  while no job is in the unit
+  cycles of the last of them without a stop and within 6 cycles of a stop,
+  with ``o_idle`` low through the job, and no output while no job is in the
+  unit
 
 ============  ===============================================================
 phase         jobs
