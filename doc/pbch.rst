@@ -1080,7 +1080,11 @@ code bit ``k`` of a word in column ``c = k / 46``. A change of that
 hierarchy in fth_pbch_store or the RAM wrapper must be made in the testbench
 too.
 
-The test passes on the unit with seeds 1 and 2.
+The test passes on the unit with seeds 1 and 2. Built alone with the flags
+of the coverage build, it reaches every line and branch point of fth_pbch,
+fth_pbch_combine, fth_pbch_scramble and fth_pbch_store (13, 40, 10 and 0
+line points, 42, 40, 12 and 2 branch points), so the unit needs no
+exclusion.
 
 Decisions
 ~~~~~~~~~
