@@ -24,7 +24,7 @@ endif
 
 # UNIT TESTBENCHES
 # Each dv/tb/<name>/<name>.mk provides the target test-<name>.
-TESTS := mem vectors model model_proof frz llr csr dma srch_model path path_proof crc crc_proof engine engine_proof srch enc rm ras top_main top_reset
+TESTS := mem vectors model model_proof frz llr pbch csr dma srch_model path path_proof crc crc_proof engine engine_proof srch enc rm ras top_main top_reset
 # Tests that fail today. They run after the others and report, and README
 # lists them. None fails today.
 KNOWN_FAIL :=
@@ -59,6 +59,7 @@ BUILDS := fth_ram_sp:rtl/fth_mem.f \
           fth_enc:rtl/fth_enc.f \
           fth_rm:rtl/fth_rm.f \
           fth_ras:rtl/fth_ras.f \
+          fth_pbch:rtl/fth_pbch.f \
           fth_top:rtl/fth_top.f
 # Builds at the proof size of fth_pkg (list size 4, N = 16), top:file list:proof
 PROOF_BUILDS := fth_path:rtl/fth_path_crc.f:proof \
@@ -145,6 +146,7 @@ vectors:
 	$(BUILD)/venv/bin/python dv/scripts/gen_tables.py
 	$(BUILD)/venv/bin/python dv/scripts/gen_vectors.py
 	$(BUILD)/venv/bin/python dv/scripts/gen_pbch.py --check
+	$(BUILD)/venv/bin/python dv/scripts/gen_pbch.py --vectors dv/tests/cases
 
 cycles:
 	$(PYTHON) dv/scripts/cycle_model.py
