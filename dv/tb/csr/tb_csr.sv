@@ -894,6 +894,94 @@ module tb_csr;
     wr(12'h0E4, 32'h0);
   endtask
 
+  // POP OF A FULL LOG
+  // Offers a port entry in the access phase of an ERRLOG_POP write. The port
+  // holds it until it is taken, as the error sources do.
+  task automatic pop_with_entry(int port, fth_log_word_t word);
+    bit taken;
+    @(negedge clk);
+    apb_drv.setup_phase(1'b1, 12'h158, 32'h1, 4'hF);
+    @(negedge clk);
+    apb.penable     = 1'b1;
+    log_valid[port] = 1'b1;
+    log_word[port]  = word;
+    #0.1;
+    check(apb.pready, "PREADY low in the access phase of a pop");
+    taken = log_ready[port];
+    @(negedge clk);
+    apb_drv.idle();
+    while (!taken) begin
+      #0.1;
+      taken = log_ready[port];
+      @(negedge clk);
+    end
+    log_valid[port] = 1'b0;
+  endtask
+
+  task automatic test_log_full_pop();
+    fth_log_word_t words[$];
+    fth_status_t   statuses[$];
+    fth_log_word_t status_word;
+    fth_log_word_t late;
+    fth_status_t   held;
+    bit     [31:0] data;
+    int            drops;
+
+    status_word      = '0;
+    status_word.kind = LOG_STATUS;
+    wr(12'h0E4, 32'h4);
+    for (int n = 0; n < 16; n++) begin
+      words.push_back(random_word(fth_log_kind_e'($urandom_range(1, 4))));
+      statuses.push_back('0);
+      log_send($urandom_range(0, LOG_PORTS - 1), words[$]);
+    end
+    expect_reg(12'h140, 32'd16, "ERRLOG_STAT full before the pop");
+    rd(12'h11C, data);
+    drops = int'(data);
+
+    // port entry in the pop cycle takes the freed place
+    wr(12'h0E0, 32'h7);
+    late = random_word(fth_log_kind_e'($urandom_range(1, 4)));
+    pop_with_entry($urandom_range(0, LOG_PORTS - 1), late);
+    void'(words.pop_front());
+    void'(statuses.pop_front());
+    words.push_back(late);
+    statuses.push_back('0);
+    expect_reg(12'h140, 32'd16, "ERRLOG_STAT after a pop with an entry offered");
+    expect_reg(12'h11C, 32'(drops), "CNT_LOG_DROP after a pop with an entry offered");
+    expect_reg(12'h0E0, 32'h4, "IRQ_STATUS after an entry took the popped place");
+
+    // held status and a port entry in the pop cycle
+    held = random_status();
+    @(negedge clk);
+    slog_valid  = 1'b1;
+    slog_status = held;
+    @(negedge clk);
+    slog_valid = 1'b0;
+    expect_reg(12'h140, 32'h110, "ERRLOG_STAT with a status held at a full log");
+    wr(12'h0E0, 32'h7);
+    expect_reg(12'h0E0, 32'h0, "IRQ_STATUS while the status is held");
+    pop_with_entry($urandom_range(0, LOG_PORTS - 1), random_word(LOG_AXI));
+    void'(words.pop_front());
+    void'(statuses.pop_front());
+    words.push_back(status_word);
+    statuses.push_back(held);
+    #0.1;
+    check(!log_hold_busy, "holding register busy after a pop with an entry offered");
+    expect_reg(12'h140, 32'd16, "ERRLOG_STAT after the held status moved beside a port entry");
+    expect_reg(12'h11C, 32'(drops + 1), "CNT_LOG_DROP after the port entry lost to the status");
+    expect_reg(12'h0E0, 32'h4, "IRQ_STATUS after the held status moved");
+
+    // drain in order
+    foreach (words[n]) begin
+      expect_head(words[n], statuses[n], $sformatf("full-log pop, entry %0d", n));
+      wr(12'h158, 32'h1);
+    end
+    expect_reg(12'h140, 32'd0, "ERRLOG_STAT after draining the full-log pops");
+    wr(12'h0E0, 32'h7);
+    wr(12'h0E4, 32'h0);
+  endtask
+
   // RESET IN MID-TRAFFIC
   task automatic test_reset_midway();
     bit [31:0] cons;
@@ -1101,6 +1189,7 @@ module tb_csr;
     test_counters();
     test_coalescing();
     test_error_log();
+    test_log_full_pop();
     test_log_ecc();
     test_top_cnt();
     test_saturation();
