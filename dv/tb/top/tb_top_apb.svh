@@ -95,4 +95,24 @@ class fth_apb_driver;
     accesses++;
     locked = 1'b0;
   endtask
+
+  // Starts a read whose setup phase is sampled at a reset edge. Its access
+  // phase is held by the reset and completes in the first cycle after it.
+  task read_in_reset(bit [11:0] addr, output bit [31:0] data);
+    while (locked) @(posedge vif.clk);
+    locked = 1'b1;
+    vif.psel <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite <= 1'b0;
+    vif.paddr <= addr;
+    vif.pstrb <= 4'h0;
+    @(posedge vif.clk);
+    vif.penable <= 1'b1;
+    do @(posedge vif.clk); while (!vif.pready);
+    data = vif.prdata;
+    vif.psel <= 1'b0;
+    vif.penable <= 1'b0;
+    accesses++;
+    locked = 1'b0;
+  endtask
 endclass

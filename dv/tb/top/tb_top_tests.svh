@@ -1301,8 +1301,10 @@ class fth_top_tests;
     longint busy_cycle;
     longint release_cycle;
     bit [31:0] status_value;
+    bit [31:0] odd_status;
     int scrub_cycles;
     scrub_cycles = 2048;
+    odd_status = 32'h7;
     env.begin_test();
 
     // Traffic under way
@@ -1337,8 +1339,11 @@ class fth_top_tests;
     while (status_value[0] && env.ctl.cycle < release_cycle + 200000) begin
       busy_cycle = limit;
       limit = env.ctl.cycle;
+      if (status_value != 32'h7) odd_status = status_value;
       env.apb.read(REG_STATUS, status_value);
     end
+    check(odd_status == 32'h7, $sformatf(
+          "STATUS read as %h during the scrub with a doorbell rung, expected 7", odd_status));
     env.apb.idle_percent = 30;
     $display("tb_top: reset: SCRUB_BUSY read as 1 at cycle %0d after release",
              busy_cycle - release_cycle);
@@ -1360,6 +1365,44 @@ class fth_top_tests;
     end
     env.wait_done(timeout_for(16), "reset");
     check(job.done, "batch after reset did not complete");
+
+    // STATUS read in a quiet reset of four edges
+    env.assert_reset();
+    repeat (2) @(posedge env.ctl.clk);
+    fork
+      env.apb.read_in_reset(REG_STATUS, status_value);
+      begin
+        repeat (4) @(posedge env.ctl.clk);
+        env.sb.reset();
+        env.host.reset_state();
+        env.ctl.rst_n <= 1'b1;
+      end
+    join
+    check(status_value == 32'h3, $sformatf("STATUS set up in reset read as %h, expected 3",
+                                           status_value));
+
+    // STATUS from the first cycle after a quiet reset to the end of the scrub
+    env.assert_reset();
+    repeat (4) @(posedge env.ctl.clk);
+    env.sb.reset();
+    env.host.reset_state();
+    env.ctl.rst_n <= 1'b1;
+    release_cycle = env.ctl.cycle;
+    env.apb.read_at_release(REG_STATUS, status_value, ready);
+    check(ready && status_value == 32'h7, $sformatf(
+          "STATUS in the first cycle after reset: ready %0d value %h, expected 7", ready,
+          status_value));
+    env.apb.idle_percent = 0;
+    odd_status = 32'h7;
+    while (status_value[0] && env.ctl.cycle < release_cycle + 20000) begin
+      if (status_value != 32'h7) odd_status = status_value;
+      env.apb.read(REG_STATUS, status_value);
+    end
+    env.apb.idle_percent = 30;
+    check(odd_status == 32'h7, $sformatf("STATUS read as %h during a quiet scrub, expected 7",
+                                         odd_status));
+    check(status_value == 32'h6, $sformatf("STATUS read as %h after a quiet scrub, expected 6",
+                                           status_value));
   endtask
 
   // THROUGHPUT AND LATENCY
