@@ -94,6 +94,7 @@ class fth_top_ras_tests;
       "ras_crc_flips": t_crc_flips();
       "ras_llr_reads": t_llr_reads();
       "ras_close_walk": t_close_walk();
+      "ras_engine_off": t_engine_off();
       default: found = 1'b0;
     endcase
     if (found) base.test_failures += enc.failures - enc_failures;
@@ -1305,6 +1306,151 @@ class fth_top_ras_tests;
           delta(prior, later, CNT_RESTART)));
     env.apb.write(REG_RESTART_CFG, 32'h0010_0004);
     next_job("quarantine");
+  endtask
+
+  // ENGINE_EN CLEARED MID-BATCH
+  // Two engines that show busy are disabled while the batch still has
+  // hypotheses to dispatch. ENGINE_STATE is polled until the batch ends, so
+  // a dispatch to a disabled engine shows as its busy bit rising again. With
+  // wdog set, engine 0 has its program stream held from the start, and its
+  // expiry comes after its enable bit is cleared.
+  task engine_off_case(bit wdog);
+    fth_job job;
+    fth_batch_plan plan;
+    counters_t prior;
+    counters_t later;
+    log_entry_t entries[$];
+    bit [31:0] state;
+    bit [3:0] victims;
+    bit [3:0] seen;
+    bit [3:0] still_busy;
+    longint fell[MAX_ENGINES];
+    longint rose[MAX_ENGINES];
+    longint stop;
+    longint cleared;
+    int after_fall;
+    int engine_errors;
+    string what;
+    what = wdog ? "engine_off with a watchdog expiry" : "engine_off";
+    env.apb.write(REG_ENGINE_EN, 32'hF);
+    read_counters(prior);
+    drain_log(entries);
+    if (wdog) door.hold_prog(0);
+
+    plan = batch_of(16, AL_4, next_fresh_a(), 40);
+    env.submit(plan, job);
+    if (wdog) job.batch.injected |= code_bit(HYP_ENGINE_ERROR);
+
+    // Two busy engines, engine 0 among them for the watchdog case
+    env.apb.idle_percent = 0;
+    victims = '0;
+    stop = env.ctl.cycle + 40000;
+    while ($countones(victims) < 2 && !job.done && env.ctl.cycle < stop) begin
+      engine_state(state);
+      if ($countones(state[3:0]) >= 2 && job.beat_writes.num() != 0 && (!wdog || state[0])) begin
+        int picks[$];
+        for (int e = 0; e < MAX_ENGINES; e++) if (state[e] && !(wdog && e == 0)) picks.push_back(e);
+        door.rng.shuffle(picks);
+        if (wdog) victims[0] = 1'b1;
+        foreach (picks[i]) if ($countones(victims) < 2) victims[picks[i]] = 1'b1;
+      end
+    end
+    check($countones(victims) == 2, $sformatf("%0s: two busy engines never seen", what));
+    env.apb.write(REG_ENGINE_EN, 32'hF & ~32'(victims));
+    cleared = env.ctl.cycle;
+    engine_state(state);
+    still_busy = state[3:0] & victims;
+
+    // Busy bits of the disabled engines fall and stay low
+    foreach (fell[e]) begin
+      fell[e] = -1;
+      rose[e] = -1;
+    end
+    after_fall = 0;
+    while (!job.done && env.ctl.cycle < cleared + base.timeout_for(32)) begin
+      longint at;
+      at = env.ctl.cycle;
+      engine_state(state);
+      for (int e = 0; e < MAX_ENGINES; e++) begin
+        if (!victims[e]) continue;
+        if (!state[e] && fell[e] < 0) fell[e] = at;
+        if (state[e] && fell[e] >= 0 && rose[e] < 0) rose[e] = at;
+      end
+      if (wdog && fell[0] >= 0) door.free_prog(0);
+    end
+    if (wdog) door.free_prog(0);
+    env.apb.idle_percent = 30;
+    env.wait_done(base.timeout_for(32), what);
+    read_counters(later);
+    drain_log(entries);
+    foreach (job.record_cycle[h]) begin
+      bit late;
+      late = 1'b1;
+      for (int e = 0; e < MAX_ENGINES; e++)
+        if (victims[e] && (fell[e] < 0 || job.record_cycle[h] <= fell[e])) late = 1'b0;
+      if (late) after_fall++;
+    end
+    engine_errors = 0;
+    foreach (job.batch.observed[h]) if (job.batch.observed[h] == HYP_ENGINE_ERROR) engine_errors++;
+    $display("tb_top: ras_engine_off: %0s: engines %b cleared, %b still busy after the write, %0d of %0d records after both fell",
+             what, victims, still_busy, after_fall, job.batch.hyps.size());
+
+    for (int e = 0; e < MAX_ENGINES; e++) begin
+      if (!victims[e]) continue;
+      check(fell[e] >= 0, $sformatf("%0s: engine %0d still busy at the end of the batch", what, e));
+      check(rose[e] < 0, $sformatf("%0s: engine %0d busy again %0d cycles after the write", what,
+                                   e, rose[e] - cleared));
+    end
+    check(after_fall > 0, $sformatf("%0s: no record written after the disabled engines fell idle",
+                                    what));
+    foreach (job.batch.observed[h]) begin
+      check(job.batch.observed[h] != HYP_ABORTED, $sformatf("%0s: hypothesis %0d aborted", what, h));
+    end
+    if (wdog) begin
+      check(job.done && job.status[13:10] == JOB_HYP_ERRORS && engine_errors == 1, $sformatf(
+            "%0s: %0s with %0d engine errors", what, job_code(job), engine_errors));
+      check(delta(prior, later, CNT_WDOG) == 1 && delta(prior, later, CNT_RESTART) == 1, $sformatf(
+            "%0s: CNT_WDOG moved by %0d, CNT_RESTART by %0d", what, delta(prior, later, CNT_WDOG),
+            delta(prior, later, CNT_RESTART)));
+      check(entries.size() == 1 && entries[0][3:0] == LOG_WDOG && entries[0][5:4] == 0 &&
+                entries[0][31:16] == 16'(job.batch.seq), $sformatf(
+            "%0s: %0d log entries, first %h", what, entries.size(),
+            (entries.size() != 0) ? entries[0] : '0));
+      engine_state(state);
+      check(state[8] == 1'b0, $sformatf("%0s: ENGINE_STATE %h, engine 0 quarantined", what, state));
+    end else begin
+      check(job.done && job.status[13:10] == JOB_OK && engine_errors == 0, $sformatf(
+            "%0s: %0s with %0d engine errors", what, job_code(job), engine_errors));
+      check(delta(prior, later, CNT_WDOG) == 0 && delta(prior, later, CNT_RESTART) == 0 &&
+                entries.size() == 0, $sformatf(
+            "%0s: CNT_WDOG moved by %0d, CNT_RESTART by %0d, %0d log entries", what,
+            delta(prior, later, CNT_WDOG), delta(prior, later, CNT_RESTART), entries.size()));
+    end
+    if (job.done) base.check_sent(job);
+
+    // Re-enabled engines take work in the next batch
+    env.apb.write(REG_ENGINE_EN, 32'hF);
+    env.submit(batch_of(16, AL_4, next_fresh_a(), 40), job);
+    env.apb.idle_percent = 0;
+    seen = '0;
+    stop = env.ctl.cycle + base.timeout_for(32);
+    while (!job.done && env.ctl.cycle < stop) begin
+      engine_state(state);
+      seen |= state[3:0];
+    end
+    env.apb.idle_percent = 30;
+    env.wait_done(base.timeout_for(32), {what, " re-enabled"});
+    check((seen & victims) == victims, $sformatf("%0s: engines %b never busy after re-enable",
+                                                 what, victims & ~seen));
+    check(job.done && job.status[13:10] == JOB_OK, $sformatf("%0s: batch after re-enable %0s",
+                                                             what, job_code(job)));
+    if (job.done) base.check_sent(job);
+  endtask
+
+  task t_engine_off();
+    env.begin_test();
+    engine_off_case(1'b0);
+    engine_off_case(1'b1);
   endtask
 
   // CRC ENTRY BUFFERS
