@@ -37,7 +37,7 @@ build-model: model-build
 test-model: model
 
 # Top-level test groups; the others are in dv/tb/top/*.mk
-TOP_MAIN_TESTS := selfcheck,al_levels,dci_sizes,random,overlap,illegal,decerr,late_llrs,llr_errors,abort,ingest_rate,ingest_levels,throughput,llr_first_beat
+TOP_MAIN_TESTS := selfcheck,al_levels,dci_sizes,random,overlap,illegal,decerr,late_llrs,llr_errors,abort,abort_deadline,ingest_rate,ingest_levels,throughput,llr_first_beat
 build-top: top-build
 test-top_main: top-build
 	$(MAKE) --no-print-directory test-top TOP_TEST=$(TOP_MAIN_TESTS)

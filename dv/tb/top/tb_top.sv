@@ -138,6 +138,7 @@ module tb_top #(
         "late_llrs",
         "llr_errors",
         "abort",
+        "abort_deadline",
         "ingest_rate",
         "ingest_levels",
         "reset",

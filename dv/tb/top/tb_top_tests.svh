@@ -72,6 +72,7 @@ class fth_top_tests;
       "llr_errors": t_llr_errors();
       "llr_first_beat": t_llr_first_beat();
       "abort": t_abort();
+      "abort_deadline": t_abort_deadline();
       "ingest_rate": t_ingest_rate();
       "ingest_levels": t_ingest_levels();
       "reset": t_reset();
@@ -1069,6 +1070,92 @@ class fth_top_tests;
     env.submit(small_batch(), next);
     env.wait_done(timeout_for(3), "abort next");
     check(next.done && next.status[13:10] == JOB_OK, "batch after the abort not OK");
+  endtask
+
+  // ABORT AND DEADLINE IN ONE CYCLE
+  // The acceptance cycle is not seen at the ports, so each attempt aims the
+  // CMD write from the doorbell with the latency measured on the previous
+  // one, and the cycles are recovered afterwards from the status count and
+  // the summary's B response. The batch gets no LLRs, so nothing resolves
+  // before the abort or the deadline. Every attempt is checked exactly, and
+  // the test ends once the abort has acted one cycle before, in and one
+  // cycle after the deadline cycle.
+  task t_abort_deadline();
+    localparam int DEADLINE = 400;
+    longint doorbell;
+    longint command;
+    int latency;
+    int skews[int];
+    bit watching;
+    env.begin_test();
+    repeat (2048) @(posedge env.ctl.clk);
+    env.mem.read_latency_min = 8;
+    env.mem.read_latency_max = 8;
+    env.mem.ar_ready_percent = 100;
+    env.mem.r_valid_percent = 100;
+    env.apb.idle_percent = 0;
+    doorbell = -1;
+    command = -1;
+    watching = 1'b1;
+    fork
+      while (watching) begin
+        @(posedge env.ctl.clk);
+        if (env.apb.vif.psel && env.apb.vif.penable && env.apb.vif.pready && env.apb.vif.pwrite) begin
+          if (env.apb.vif.paddr == REG_SDR_PROD) doorbell = env.ctl.cycle;
+          if (env.apb.vif.paddr == REG_CMD && env.apb.vif.pwdata[0]) command = env.ctl.cycle;
+        end
+      end
+    join_none
+
+    latency = -1;
+    for (int attempt = 0; attempt < 24 && skews.num() < 3; attempt++) begin
+      fth_batch_plan plan;
+      fth_job job;
+      longint target;
+      longint accepted;
+      longint passes;
+      int skew;
+      fth_job_code_e want;
+      fth_job_code_e got;
+      plan = small_batch();
+      plan.desc.deadline = DEADLINE;
+      doorbell = -1;
+      command = -1;
+      env.host.submit(plan, job);
+      job.batch.abort_window = 1'b1;
+
+      // Aim the write so that its access phase ends at the deadline cycle
+      // minus one, moved by one cycle either way on some attempts
+      target = doorbell + ((latency < 0) ? 60 : latency) + DEADLINE + (attempt % 3) - 1;
+      while (env.ctl.cycle < target - 2) @(posedge env.ctl.clk);
+      env.apb.write(REG_CMD, 32'h1);
+      env.wait_done(timeout_for(4), "abort_deadline");
+      if (!job.done || command < 0) begin
+        check(1'b0, "abort_deadline: no status or no CMD write seen");
+        break;
+      end
+
+      // Cycles recovered from the status, abort acting at command + 1
+      accepted = job.last_resp_cycle - longint'(job.status[95:64]) + 1;
+      passes = accepted + DEADLINE + 1;
+      latency = int'(accepted - doorbell);
+      skew = int'(command + 1 - passes);
+      want = (skew <= 0) ? JOB_ABORTED : JOB_DEADLINE;
+      got = fth_job_code_e'(job.status[13:10]);
+      $display("tb_top: abort_deadline: attempt %0d: abort acts %0d cycles from the deadline, %0s",
+               attempt, skew, got.name());
+      check(got == want, $sformatf(
+            "abort_deadline: abort %0d cycles from the deadline gave %0s, expected %0s", skew,
+            got.name(), want.name()));
+      if (skew >= -1 && skew <= 1) skews[skew] = 1;
+    end
+    watching = 1'b0;
+    check(skews.exists(0), "abort_deadline: abort never acted in the deadline cycle");
+    env.apb.idle_percent = 30;
+    env.mem.read_latency_min = 2;
+    env.mem.read_latency_max = 40;
+    env.mem.ar_ready_percent = 60;
+    env.mem.r_valid_percent = 80;
   endtask
 
   // INGEST RATE AT EVERY LEVEL WHILE ENGINES LOAD
