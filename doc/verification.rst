@@ -231,7 +231,11 @@ Every group is in ``make test`` and in the coverage run of CI, on seed 1.
    * - ``reset``
      - Reset during a running batch, an ID read in the first cycle after
        reset, SCRUB_BUSY, a doorbell during the scrub, no descriptor fetch or
-       LLR beat before the scrub ends, then a correct batch.
+       LLR beat before the scrub ends, then a correct batch. STATUS must read
+       0x7 through the scrub, doorbell or not. Two quiet resets follow. A
+       STATUS read set up in the first must return 0x3, and in the second
+       STATUS must read 0x7 in the first cycle after reset and 0x6 once the
+       scrub has ended.
      - row 5, reset
      - passes
    * - ``throughput``
@@ -816,6 +820,20 @@ Tests
        on the search interface of fth_llr through probes.
      - Design review, "Review of the sub-banks"
      - passes on seed 1
+   * - ``ras_engine_off``
+     - A batch of 32 hypotheses on every engine. Once records are written,
+       the ENGINE_EN bits of two engines that ENGINE_STATE shows busy are
+       cleared, and ENGINE_STATE is read back to back until the batch ends.
+       Their busy bits must fall and stay 0, records must still be written
+       after both have fallen, every record must match the model with no
+       HYP_ABORTED or engine error, and CNT_WDOG, CNT_RESTART and the error
+       log must not move. After ENGINE_EN is set again, both engines must
+       show busy in the next batch. A second case holds engine 0's program
+       stream, so its frame expires after its bit is cleared. That frame
+       alone gets HYP_ENGINE_ERROR, CNT_WDOG and CNT_RESTART move by one, one
+       watchdog entry names engine 0, and the engine is not quarantined.
+     - "Registers", ENGINE_EN
+     - passes
 
 Results
 ^^^^^^^
@@ -965,7 +983,11 @@ engine_proof  the same tests at the proof size except the two latency tests,
               flush, restart and memory errors, plus codes sent with E = 16,
               all against the model, with the pointer-safety checkers bound
 csr           register access, reset values, interrupt coalescing, the error
-              log, every counter with its sums and saturation, fth_top_cnt alone
+              log, every counter with its sums and saturation, fth_top_cnt alone,
+              and a full log popped with a port entry offered in the pop's
+              access phase, which takes the freed place, then again with a
+              failed status held, which takes it while the port entry is
+              dropped and counted
 dma           prefetch, 4 KB splits, eight reads, status ring full, failed status
               writes, reset in traffic
 srch          validation, expansion, dispatch order, records, ranking, duplicates
