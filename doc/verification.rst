@@ -211,6 +211,16 @@ Every group is in ``make test`` and in the coverage run of CI, on seed 1.
      - SRCH_ABORT while a 64-hypothesis batch decodes, then a good batch.
      - abort under load
      - passes
+   * - ``abort_deadline``
+     - Batches of three hypotheses with a deadline of 400 cycles and no
+       LLRs, each with a CMD write aimed so that SRCH_ABORT acts one cycle
+       before, in or one cycle after the cycle in which the deadline passes.
+       The acceptance cycle is recovered from the status cycle count and the
+       summary's B response, and the job code must be JOB_ABORTED when the
+       abort acts no later than the deadline and JOB_DEADLINE otherwise. The
+       test runs until all three cases have been hit.
+     - "Errors", abort and deadline in one cycle
+     - passes
    * - ``ingest_rate``
      - Two batches of 32 candidates at each of AL 1, 2, 4, 8 and 16 at full
        rate while the engines load from the bank being filled. Both batches
