@@ -72,6 +72,7 @@ class fth_top_tests;
       "llr_errors": t_llr_errors();
       "llr_first_beat": t_llr_first_beat();
       "abort": t_abort();
+      "abort_deadline": t_abort_deadline();
       "ingest_rate": t_ingest_rate();
       "ingest_levels": t_ingest_levels();
       "reset": t_reset();
@@ -1086,6 +1087,77 @@ class fth_top_tests;
     check(next.done && next.status[13:10] == JOB_OK, "batch after the abort not OK");
   endtask
 
+  // ABORT AND DEADLINE IN ONE CYCLE
+  // The acceptance cycle is not seen at the ports, so each attempt aims the
+  // CMD write from the doorbell with the latency measured on the previous
+  // one, and the cycles are recovered afterwards from the status count and
+  // the summary's B response. The batch gets no LLRs, so nothing resolves
+  // before the abort or the deadline. Every attempt is checked exactly, and
+  // the test ends once the abort has acted one cycle before, in and one
+  // cycle after the deadline cycle.
+  task t_abort_deadline();
+    int deadline;
+    int latency;
+    int skews[int];
+    deadline = 400;
+    env.begin_test();
+    repeat (2048) @(posedge env.ctl.clk);
+    env.mem.read_latency_min = 8;
+    env.mem.read_latency_max = 8;
+    env.mem.ar_ready_percent = 100;
+    env.mem.r_valid_percent = 100;
+    env.apb.idle_percent = 0;
+
+    latency = 60;
+    for (int attempt = 0; attempt < 24 && skews.num() < 3; attempt++) begin
+      fth_batch_plan plan;
+      fth_job job;
+      longint doorbell;
+      longint command;
+      longint target;
+      longint accepted;
+      longint passes;
+      int skew;
+      fth_job_code_e want;
+      fth_job_code_e got;
+      plan = small_batch();
+      plan.desc.deadline = 32'(deadline);
+      env.host.submit(plan, job);
+      doorbell = env.ctl.cycle;
+      job.batch.abort_window = 1'b1;
+
+      // Aim the write so that its access phase ends one cycle before the
+      // deadline cycle, moved by one cycle either way on some attempts
+      target = doorbell + latency + deadline + (attempt % 3) - 1;
+      while (env.ctl.cycle < target - 2) @(posedge env.ctl.clk);
+      env.apb.write(REG_CMD, 32'h1);
+      command = env.ctl.cycle;
+      env.wait_done(timeout_for(4), "abort_deadline");
+      if (!job.done) break;
+
+      // Cycles recovered from the status, abort acting at command + 1
+      accepted = job.last_resp_cycle - longint'(job.status[95:64]) + 1;
+      passes = accepted + deadline + 1;
+      latency = int'(accepted - doorbell);
+      skew = int'(command + 1 - passes);
+      want = (skew <= 0) ? JOB_ABORTED : JOB_DEADLINE;
+      got = fth_job_code_e'(job.status[13:10]);
+      $display(
+          "tb_top: abort_deadline: attempt %0d: doorbell %0d, CMD %0d, accepted %0d, abort acts %0d cycles from the deadline, %0s",
+          attempt, doorbell, command, accepted, skew, got.name());
+      check(got == want, $sformatf(
+            "abort_deadline: abort %0d cycles from the deadline gave %0s, expected %0s", skew,
+            got.name(), want.name()));
+      if (skew >= -1 && skew <= 1) skews[skew] = 1;
+    end
+    check(skews.exists(0), "abort_deadline: abort never acted in the deadline cycle");
+    env.apb.idle_percent = 30;
+    env.mem.read_latency_min = 2;
+    env.mem.read_latency_max = 40;
+    env.mem.ar_ready_percent = 60;
+    env.mem.r_valid_percent = 80;
+  endtask
+
   // INGEST RATE AT EVERY LEVEL WHILE ENGINES LOAD
   // Two batches of 32 candidates per level. Both are bound before their beats
   // are sent, so the span of a batch holds no wait for a bank, and the
@@ -1316,8 +1388,10 @@ class fth_top_tests;
     longint busy_cycle;
     longint release_cycle;
     bit [31:0] status_value;
+    bit [31:0] odd_status;
     int scrub_cycles;
     scrub_cycles = 2048;
+    odd_status = 32'h7;
     env.begin_test();
 
     // Traffic under way
@@ -1352,8 +1426,11 @@ class fth_top_tests;
     while (status_value[0] && env.ctl.cycle < release_cycle + 200000) begin
       busy_cycle = limit;
       limit = env.ctl.cycle;
+      if (status_value != 32'h7) odd_status = status_value;
       env.apb.read(REG_STATUS, status_value);
     end
+    check(odd_status == 32'h7, $sformatf(
+          "STATUS read as %h during the scrub with a doorbell rung, expected 7", odd_status));
     env.apb.idle_percent = 30;
     $display("tb_top: reset: SCRUB_BUSY read as 1 at cycle %0d after release",
              busy_cycle - release_cycle);
@@ -1375,6 +1452,44 @@ class fth_top_tests;
     end
     env.wait_done(timeout_for(16), "reset");
     check(job.done, "batch after reset did not complete");
+
+    // STATUS read in a quiet reset of four edges
+    env.assert_reset();
+    repeat (2) @(posedge env.ctl.clk);
+    fork
+      env.apb.read_in_reset(REG_STATUS, status_value);
+      begin
+        repeat (4) @(posedge env.ctl.clk);
+        env.sb.reset();
+        env.host.reset_state();
+        env.ctl.rst_n <= 1'b1;
+      end
+    join
+    check(status_value == 32'h3, $sformatf("STATUS set up in reset read as %h, expected 3",
+                                           status_value));
+
+    // STATUS from the first cycle after a quiet reset to the end of the scrub
+    env.assert_reset();
+    repeat (4) @(posedge env.ctl.clk);
+    env.sb.reset();
+    env.host.reset_state();
+    env.ctl.rst_n <= 1'b1;
+    release_cycle = env.ctl.cycle;
+    env.apb.read_at_release(REG_STATUS, status_value, ready);
+    check(ready && status_value == 32'h7, $sformatf(
+          "STATUS in the first cycle after reset: ready %0d value %h, expected 7", ready,
+          status_value));
+    env.apb.idle_percent = 0;
+    odd_status = 32'h7;
+    while (status_value[0] && env.ctl.cycle < release_cycle + 20000) begin
+      if (status_value != 32'h7) odd_status = status_value;
+      env.apb.read(REG_STATUS, status_value);
+    end
+    env.apb.idle_percent = 30;
+    check(odd_status == 32'h7, $sformatf("STATUS read as %h during a quiet scrub, expected 7",
+                                         odd_status));
+    check(status_value == 32'h6, $sformatf("STATUS read as %h after a quiet scrub, expected 6",
+                                           status_value));
   endtask
 
   // THROUGHPUT AND LATENCY
