@@ -101,15 +101,17 @@ NET_LIBERTY = $(foreach group,AO INVBUF OA SIMPLE,$(firstword $(wildcard \
 	$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_2*.lib)
 NET_CELL_MODELS := $(NET_BUILD)/asap7_cells.v
 NET_CELLS_NETLIST ?= $(BUILD)/synth/fth_crc_buf/results/asap7/fth_crc_buf/base/1_2_yosys.v
-# NET_HIER_BLOCKS names netlist modules that Verilator builds apart
-# (--hierarchical), which bounds its memory by the largest block instead of
-# the whole netlist.
-NET_HIER_BLOCKS ?=
-NET_HIER_CONFIG := $(NET_BUILD)/hier_blocks.vlt
-NET_RANDOM_FLAGS = --cc --exe --main --build --timing -O1 -j 2 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+# NET_HIER_BLOCKS names RTL modules that are built apart, each netlist module
+# made from one as a library of its own (--lib-create), inner blocks first.
+# The bench is then built from the rest of the netlist and the libraries.
+NET_HIER_BLOCKS ?= fth_pe fth_pe_core fth_pe_psum fth_pe_llr_mem fth_crc fth_pe_ptr fth_path fth_pe_decide
+NET_SPLIT := $(NET_BUILD)/split
+NET_BLOCK_OBJ := $(NET_BUILD)/blocks_obj
+NET_COMMON_FLAGS = -O1 -j 2 -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique --output-split 20000 \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" +incdir+dv/tb/netlist \
-	$(if $(strip $(NET_HIER_BLOCKS)),--hierarchical $(NET_HIER_CONFIG))
+	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+NET_RANDOM_FLAGS = --cc --exe --main --build --timing $(NET_COMMON_FLAGS) +incdir+dv/tb/netlist
+NET_BLOCK_FLAGS = --cc --build $(NET_COMMON_FLAGS)
 
 .PHONY: netlist-random netlist-cells FORCE
 
@@ -129,21 +131,37 @@ $(NET_BUILD)/random_netlist.txt: FORCE
 	@echo "$(abspath $(NETLIST)) $(NET_HIER_BLOCKS)" > $@.new
 	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
 
-$(NET_HIER_CONFIG): FORCE
-	@mkdir -p $(NET_BUILD)
-	@{ echo '`verilator_config'; for block in $(NET_HIER_BLOCKS); do echo "hier_block -module \"$$block\""; done; } > $@.new
-	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
-
+# Verilator's own --hierarchical is not used, because each of its passes
+# parses the whole netlist, and its first pass on fth_top_e1 was ended by the
+# kernel at 11.5 GB. Each block here reads only its own modules, so the peak
+# is that of the flat fth_top shell, built last with the bench.
 $(NET_BUILD)/tb_net_replay_random: dv/tb/netlist/tb_net_replay.sv dv/tb/netlist/tb_net_ports.svh \
-		dv/tb/netlist/tb_net_dut.svh $(NET_CELL_MODELS) $(NET_BUILD)/random_netlist.txt $(NET_HIER_CONFIG) \
-		$(wildcard $(NETLIST))
+		dv/tb/netlist/tb_net_dut.svh dv/tb/netlist/net_blocks.py $(NET_CELL_MODELS) \
+		$(NET_BUILD)/random_netlist.txt $(wildcard $(NETLIST))
 	@test -f $(NETLIST) || { echo "netlist-random: FAILED, no netlist $(NETLIST) (make synth DESIGN=$(NET_UNIT))"; exit 1; }
-	@/usr/bin/time -f "netlist-random: bench built in %e s, %M kB peak" -o $(NET_BUILD)/random_build.time \
-		$(VERILATOR) $(NET_RANDOM_FLAGS) rtl/pkg/fth_pkg.sv dv/tb/netlist/tb_net_replay.sv $(NET_CELL_MODELS) \
-		$(NETLIST) $(NET_MACROS) --top-module tb_net_replay --Mdir $(NET_BUILD)/random_obj \
-		-o ../tb_net_replay_random > $(NET_BUILD)/random_build.log 2>&1 || { echo "netlist-random: FAILED to build"; \
-		grep "%Error" $(NET_BUILD)/random_build.log | head -n 20; tail -n 5 $(NET_BUILD)/random_build.log; exit 1; }; \
-	cat $(NET_BUILD)/random_build.time
+	@rm -rf $(NET_SPLIT) $(NET_BLOCK_OBJ) $(NET_BUILD)/random_build.time
+	$(PYTHON) dv/tb/netlist/net_blocks.py --top fth_top $(NETLIST) $(NET_SPLIT) $(NET_HIER_BLOCKS) \
+		|| { echo "netlist-random: FAILED to split the netlist"; exit 1; }
+	@start=$$(date +%s); libs=; \
+	while IFS='|' read -r block files inner; do \
+	  wrappers=; \
+	  for name in $$inner; do wrappers="$$wrappers $(NET_BLOCK_OBJ)/$$name/$$name.sv"; done; \
+	  if [ "$$block" = fth_top ]; then top="$$files$$wrappers"; continue; fi; \
+	  echo "netlist-random: building block $$block"; \
+	  /usr/bin/time -f "$$block %e s %M kB" -a -o $(NET_BUILD)/random_build.time \
+	    $(VERILATOR) $(NET_BLOCK_FLAGS) --lib-create $$block --top-module $$block --Mdir $(NET_BLOCK_OBJ)/$$block \
+	    $(NET_CELL_MODELS) $(NET_MACROS) $$files $$wrappers > $(NET_BUILD)/random_$$block.log 2>&1 || \
+	    { echo "netlist-random: block $$block FAILED to build"; grep "%Error" $(NET_BUILD)/random_$$block.log | head -n 20; exit 1; }; \
+	  libs="$(abspath $(NET_BLOCK_OBJ))/$$block/lib$$block.a $$libs"; \
+	done < $(NET_SPLIT)/blocks.txt; \
+	echo "netlist-random: building the bench"; \
+	/usr/bin/time -f "bench %e s %M kB" -a -o $(NET_BUILD)/random_build.time \
+	  $(VERILATOR) $(NET_RANDOM_FLAGS) rtl/pkg/fth_pkg.sv dv/tb/netlist/tb_net_replay.sv $(NET_CELL_MODELS) \
+	  $$top $(NET_MACROS) $$libs --top-module tb_net_replay --Mdir $(NET_BUILD)/random_obj \
+	  -o ../tb_net_replay_random > $(NET_BUILD)/random_build.log 2>&1 || { echo "netlist-random: FAILED to build"; \
+	  grep "%Error" $(NET_BUILD)/random_build.log | head -n 20; tail -n 5 $(NET_BUILD)/random_build.log; exit 1; }; \
+	echo "netlist-random: bench built in $$(( $$(date +%s) - start )) s, $$(sort -k4 -n $(NET_BUILD)/random_build.time \
+	  | tail -n 1 | cut -d ' ' -f 4) kB peak in one step"
 
 # Cell types that netlist-cells has not compared, listed for the log
 NET_CELL_TYPES = grep -ho "^ *[A-Za-z0-9_]*_ASAP7_75t_[RLS]L* " $(1) | sort -u
@@ -174,7 +192,7 @@ netlist-random: netlist-trace $(NET_BUILD)/tb_net_replay_random
 	test $$failed -eq 0 || { echo "netlist-random: FAILED"; exit 1; }; \
 	echo "netlist-random: passed, $(NET_SEEDS) seeds"
 
-netlist-cells: $(NET_CELL_MODELS) $(NET_HIER_CONFIG)
+netlist-cells: $(NET_CELL_MODELS)
 	@test -f $(NET_CELLS_NETLIST) || { echo "netlist-cells: FAILED, no netlist $(NET_CELLS_NETLIST) (make synth DESIGN=fth_crc_buf)"; exit 1; }
 	@test -n "$(NET_CELLS)" || { echo "netlist-cells: FAILED, no ASAP7 cell models in $(FLOW_HOME)"; exit 1; }
 	$(IVERILOG) -g2012 -o $(NET_BUILD)/cells.vvp -s tb_net_cells dv/tb/netlist/tb_net_cells.sv \
