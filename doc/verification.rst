@@ -1393,14 +1393,30 @@ its log names the first cycles that differ.
 Unlike the power-up sweep of the RTL, every flop of an array is drawn on
 its own here, because each is a cell of its own.
 
-Verilator reads the netlist unchanged. Yosys writes a Verilog model of each
-ASAP7 cell from the function in its Liberty file (the SS libraries of the
-flow, flops and latches included), and the macros are the project's models
-of ``rtl/mem/sim``. The clock-gate cells (ICG) have no function in the
-Liberty files and are left out, so a netlist that used one would not
-build. The flow's dont-use list excludes them. ``NETLIST`` can name a netlist of
-another build folder, and ``NET_HIER_BLOCKS`` names netlist modules that
-Verilator builds on their own (``--hierarchical``), to bound its memory.
+Yosys writes a Verilog model of each ASAP7 cell from the function in its
+Liberty file (the SS libraries of the flow, flops and latches included), and
+the macros are the project's models of ``rtl/mem/sim``. The clock-gate cells
+(ICG) have no function in the Liberty files and are left out, so a netlist
+that used one would not build. The flow's dont-use list excludes them.
+``NETLIST`` can name a netlist of another build folder.
+
+The netlist is too large for one Verilator run, so it is built in blocks:
+
+- ``dv/tb/netlist/net_blocks.py`` writes each module of the netlist to a
+  file of its own. The uniquified modules of Yosys get plain names
+  (``fth_pe_ptr$fth_pe.g_frame[0].u_frame.u_ptr`` becomes
+  ``fth_pe_ptr__g_frame_0_u_frame_u_ptr``), and nothing else changes.
+- Every netlist module made from an RTL module in ``NET_HIER_BLOCKS`` is
+  built as a library of its own (``--lib-create``), inner blocks first, from
+  its own files and the wrappers of the blocks inside it.
+- The bench is built last, from the flat fth_top shell and the libraries.
+
+The default blocks are fth_pe, fth_pe_core, fth_pe_psum, fth_pe_llr_mem,
+fth_crc, fth_pe_ptr, fth_path and fth_pe_decide, which make 11 blocks in the
+one-engine netlist. Verilator's own ``--hierarchical`` cannot bound the
+memory, because each of its passes parses the whole netlist. With the same
+blocks its first pass on the ``fth_top_e1`` netlist was ended by the kernel
+at 11.5 GB, before any block was built.
 
 ``make netlist-cells`` checks these cell models against the PDK's. It runs
 the netlist of ``make synth DESIGN=fth_crc_buf`` for 5,000 cycles of fixed
@@ -1418,7 +1434,8 @@ netlist-cells        passed: 4,182,279 known output bits of 4,195,000 compared
                      per seed with no difference, 4 seeds, 105 s in all
 netlist-cells with   passed with the same figures
 fth_crc_buf as a
-hierarchical block
+``--hierarchical``
+block
 netlist-cells with   FAILED as it should: 11,052,022 of 16,767,279 known bits
 one AND of the AO21  differ (20,000 cycles)
 model made an OR
@@ -1426,7 +1443,9 @@ replay bench on the  passed on seeds 1 to 4: 3,889 of 3,891 trace cycles
 one-engine RTL with  compared with no mismatch, 7 to 10 s a seed
 the flags of
 netlist-random
-netlist-random       not run, for lack of a netlist of today's RTL
+netlist-random on    FAILED: the bench did not finish building, so no seed
+the netlist before   ran (see below)
+the two X changes
 ===================  =========================================================
 
 The RTL run was a build by hand of ``tb_net_replay.sv`` with
@@ -1441,12 +1460,52 @@ the fth_crc_buf netlist (18,000 cells) and 112 s and 1.15 GB on that of
 fth_pe_leaf (58,000 cells), and the C++ compile of the latter at ``-O0``
 with two jobs took 44 s and 0.5 GB. Flattening in Yosys first cut the
 Verilator figures to 71 s and 0.8 GB, but Yosys needed 31 s and 0.97 GB for
-it, so the flow keeps the hierarchy. At about 19 kB a cell the whole
-``fth_top_e1`` netlist (1.2 million cells) would need over 20 GB in one
-piece, so it must be built with its engine modules as hierarchical blocks.
-Its largest block is then the flattened fth_top shell, about 450,000 cells
-and 9 GB by the same figure. These are estimates from two points, not
-measurements.
+it, so the flow keeps the hierarchy. The whole ``fth_top_e1`` netlist
+is far larger, so it is built in blocks, as above.
+
+The first run on a full netlist used that of the RTL before the entry
+clear of fth_crc_buf and the live-word rule of fth_pe_prog (commit 65f6586,
+``make synth DESIGN="fth_pe fth_top_e1" SYNTH_TIMING=0``), with 1,221,125
+cells and macros. Its trace was recorded by ``make netlist-trace`` from the
+same commit, and tb_top passed ``net_smoke`` in 3,890 cycles. The steps of
+``make netlist-random`` were run by hand with two C++ jobs, on a machine
+shared with a synthesis run and other builds (a load of about 12 on 8
+cores). To start the shell early, we verilated it against a wrapper of
+fth_pe made from its port list alone and built two blocks at a time beside
+it. Each figure is that of ``/usr/bin/time`` for one Verilator call with its
+C++ compile, so the peak is that of the largest single process.
+
+=================================  =======  ===============  ========
+block                              cells    build time       peak
+=================================  =======  ===============  ========
+fth_pe_decide                       19,054  127 s            0.44 GB
+fth_pe_ptr, frame 0                 27,866  119 s            0.61 GB
+fth_pe_ptr, frame 1                 29,076  112 s            0.65 GB
+fth_path                            28,992  121 s            0.60 GB
+fth_crc with both fth_crc_buf       81,874  378 s            1.73 GB
+fth_pe_llr_mem, frame 0             90,741  472 s            1.76 GB
+fth_pe_llr_mem, frame 1             93,104  475 s            1.81 GB
+fth_pe_psum, frame 0                98,389  182 s, C++ only  1.20 GB
+fth_pe_psum, frame 1                98,931  517 s            2.08 GB
+fth_pe_core with its leaf, array   144,970  835 s            3.01 GB
+and wide memory
+fth_pe, the rest of the engine      51,845  146 s            1.11 GB
+fth_top shell and bench            457,283  stopped after    4.3 GB
+                                            62 min
+=================================  =======  ===============  ========
+
+The first build of fth_pe_psum for frame 0 was stopped after its Verilator
+step to free memory, so the second call only compiled the C++. Every block
+built, but the shell did not. It reached 4.3 GB in its parse and then stayed
+in the module-inlining pass of Verilator, where a profile showed 99.7 % of
+the time in one list walk. That time appears to grow with the number of
+instances of one cell type. A test module of 10,000 INVx1 cells took 122 s,
+while the shell has 80,317 AO21x1 cells, and neither ``--flatten``,
+``-fno-inline`` nor ``--inline-mult 0`` avoided the walk. We stopped it after an hour in that pass, so no seed ran and the
+cause of the X at cycle 2,527 is still not known. The next attempt must
+give the shell fewer instances of each cell type in one Verilator run,
+for example by splitting it or by spreading its cells over renamed copies
+of each cell model.
 
 Results
 ~~~~~~~

@@ -143,7 +143,7 @@ round-robin step in `fth_pkg`). The trace is of today's RTL.
 | `make netlist-reset` | passed on the last netlist: every control output known in all 3,072 cycles checked, SCRUB_BUSY 0 at cycle 2,053 after release (1,435 s in Icarus, 12 GB for the compile) |
 | `make netlist-test` | FAILED on the last netlist as on the one before: every compared output equals the RTL's up to cycle 2,526, including the coded-bit frame and the first AXI write, but AWVALID is X from cycle 2,527 and WVALID from 2,528 where the RTL has 0, 2,752 mismatches in 3,889 compared cycles (1,937 s in Icarus, 12 GB for the compile) |
 | `make netlist-rtl` | passed on the RTL before the engine's head registers and the registered APB read: scrub done 2,053 cycles after release, 3,889 of 3,891 trace cycles compared with no difference |
-| `make netlist-random` | not run yet: the netlist replays `net_smoke` in Verilator from random flop and macro values for each of 4 seeds |
+| `make netlist-random` | FAILED, not finished on the netlist of the RTL before the two X changes (commit 65f6586): all 11 engine blocks built, the largest in 835 s and 3.0 GB, but the flat fth_top shell stayed in Verilator's inlining pass for an hour at 4.3 GB and was stopped, so no seed ran and the X of netlist-test is still unexplained |
 | `make netlist-cells` | passed: the Liberty cell models of netlist-random equal the PDK's models on the fth_crc_buf netlist, 4 seeds |
 
 ## Known issues
