@@ -30,9 +30,23 @@ folder             contents
 
 The units are those of the design notes ("Units"): fth_csr, fth_dma, fth_llr,
 fth_frz, fth_srch, fth_pe with fth_path and fth_crc, fth_enc, fth_rm and
-fth_ras, joined in fth_top. PBCH combining, adaptive list size, an
-N = 1,024 decoder, clock gating of idle engines and a small-block encoder
-are later work and not part of this release.
+fth_ras, joined in fth_top. Adaptive list size, an N = 1,024 decoder,
+clock gating of idle engines and a small-block encoder are later work and
+not part of this release.
+
+PBCH combining is also later work, but its groundwork ships in the
+repository. It is not part of the block of this release, which runs no
+PBCH job:
+
+- ``doc/pbch.rst`` specifies PBCH jobs ahead of their RTL, and its review
+  rows are in the design review.
+- The unit ``fth_pbch`` (``rtl/pbch``, ``rtl/fth_pbch.f``) is built and
+  tested on its own (``make test-pbch``) and synthesized alone (``make synth
+  DESIGN=fth_pbch``), but fth_top does not instantiate it.
+- The PBCH model (``dv/model/fth_model_pbch.svh``) and vectors
+  (``dv/tests/cases/pbch_vectors.txt``, ``make test-vectors``) and the PBCH
+  generator (``dv/scripts/gen_pbch.py``, checked against py3gpp in ``make
+  vectors``) are in ``dv/``.
 
 Builds
 ~~~~~~
@@ -85,11 +99,18 @@ make target                    CI     last result
                                       (see Known issues)
 ``make pnr``                   no     twelve runs pass, the others have not
                                       finished (see Known issues)
-``make netlist-reset``         no     passed on the last ``fth_top_e1`` netlist
-``make netlist-test``          no     FAILED on the last ``fth_top_e1`` netlist
+``make netlist-reset``         no     passed on the ``fth_top_e1`` netlist of
+                                      the RTL before the two X changes, not yet
+                                      run on the netlist of the current RTL
+``make netlist-test``          no     FAILED on the ``fth_top_e1`` netlist of
+                                      the RTL before the two X changes, not yet
+                                      run on the netlist of the current RTL
                                       (see Known issues)
 ``make netlist-rtl``           no     passed on the RTL before the engine's head
                                       registers and the registered APB read
+``make netlist-random``        no     not run to a result. The flat fth_top
+                                      shell did not build, so no seed ran
+``make netlist-cells``         no     passed on the fth_crc_buf netlist, 4 seeds
 ``make test-powerup``          no     8 of 8 power-up seeds passed, on the RTL
                                       before the queue entry reset of the engine
 ``make enc-sweep``             no     5,000 of 5,000 random (A, E) bit-identical
@@ -100,6 +121,34 @@ make target                    CI     last result
 ``make vectors``               no     tables and vectors committed with their
                                       generator
 =============================  =====  ============================================
+
+These targets were run alone on the RTL of this release after the last
+whole CI run, for the changes and tests added since.
+
+========================  ==================================================
+make target               result
+========================  ==================================================
+``make test-engine``      passed, 1,283 checks, after the two X changes
+``make test-crc``         passed, 3,956 checks, after the two X changes
+``make test-llr``         worst load 43 cycles over seeds 1 to 8 on the
+                          latest-first read order
+``make test-top_main``    throughput 4,792 cycles, overlap with 7 dispatches
+                          that meet a running hypothesis of the other batch
+                          slot on seeds 1 to 3, and abort_deadline
+``make test-top_perf``    perf_mixed 7,323 cycles, perf_latency 876,
+                          perf_engine_bound 9,513, perf_supply 7.87 %
+``make test-top_load``    perf_load_contention 882 cycles at worst
+``make test-top_ras``     ras_long_batch, worst recovery 596 cycles on seed
+                          1, 634 and 622 on seeds 2 and 3, and ras_engine_off
+``make test-top_reset``   STATUS read around reset
+``make test-csr``         test_log_full_pop
+``make test-pbch``        61,625 checks on seed 1 and 53,426 on seed 2, 100 %
+                          of lines and branches of fth_pbch in a coverage
+                          build of tb_pbch alone
+``make mutants``          M14 back in the table and M33 to M35 of fth_pbch
+                          killed, 34 rows in all. mutants-ci has not run on
+                          the 34 rows
+========================  ==================================================
 
 The figures of each run are in the README ("Measured results") and in the
 sections of the design and verification notes that the README names.
@@ -126,6 +175,8 @@ paths split between layout runs                 neither
 PE regrouping not built                         neither
 older frame first, engine-bound runs slower     neither
 load time bound of fth_llr                      neither, a late result at worst
+interface limitations for software              neither while software keeps
+                                                the stated rules
 CI run time on two cores                        neither
 rate matcher below E = 128                      neither
 coverage points missed                          neither
@@ -140,35 +191,46 @@ Gate-level replay
 ~~~~~~~~~~~~~~~~~
 
 The replay of ``net_smoke`` on the ``fth_top_e1`` netlist (``make
-netlist-test``) fails, and we list it as a miss after two attempts at a fix.
-Every compared output equals the RTL's up to cycle 2,526, but AWVALID is X
-from cycle 2,527 and WVALID from 2,528, during the decode of the search
-batch. A trace outside the make targets followed the X from the CRC entry
-buffer of fth_crc through the node error, the sequencer and the result port
-to the record writer, with the entry bits coming from the never-written
-program word queue of the other frame and a second X from never-written LLR
-chunk flops. Clearing the queue entries at reset (the second attempt) left
-the failure exactly as it was, so the X reaches the buffer by another route.
-``make netlist-reset`` passes on the same netlist (Fathom-SCL verification,
-"Gate-level tests").
+netlist-test``) fails on the netlist of the RTL before the two X changes
+below, and we list it as a miss. Every compared output equals the RTL's up
+to cycle 2,526, but AWVALID is X from cycle 2,527 and WVALID from 2,528,
+during the decode of the search batch. ``make netlist-reset`` passes on the
+same netlist.
 
-Whether this can corrupt a result or hang the block is not known. What is
-known:
+The X was traced from the CRC entry buffer of fth_crc through the node
+error, the sequencer and the result port to the record writer. An audit of
+the RTL along that chain finds every flop group qualified by a valid that is
+reset, and two places where an X can pass only by gate-level pessimism. The
+entries of ``fth_crc_buf`` had no reset, and its mapped write XORs the old
+contents. The CRC entry port passed the data of an idle frame, ungated while
+its valid is low. Nothing in the design may rely on initial values, so the
+RTL now clears the buffer entries at reset, and ``fth_pe_prog`` zeroes a CRC
+lane's data unless the head word is live. ``make test-engine`` and ``make
+test-crc`` pass after the change (Fathom-SCL verification, "Gate-level
+tests").
+
+A netlist of the current RTL is made (``make synth DESIGN=fth_top_e1
+SYNTH_TIMING=0``), and neither gate-level test has been run on it yet.
+
+Whether the failure can corrupt a result or hang the block is not known.
+What is known:
 
 - Power-up sweeps of the RTL over 3 to 32 seeds found no behaviour that
   depends on power-up state (Fathom-SCL verification, "Power-up state").
-  They point to pessimism of the mapped logic on values that the RTL
-  discards, but they do not prove it, because Verilator gives every entry
-  of one array the same power-up value and the sweeps cover few stimuli.
+  They do not prove that the X is pessimism, because Verilator gives every
+  entry of one array the same power-up value and the sweeps cover few
+  stimuli.
+- A two-state replay from random flop and macro values (``make
+  netlist-random``) would tell a power-up dependence from pessimism. Its
+  first attempt, on the netlist before the two X changes, built all 11
+  engine blocks, but the flat fth_top shell (457,283 cells) did not finish
+  its Verilator step in 62 minutes, so no seed ran and the question stays
+  open (Fathom-SCL verification, "Two-state replay").
 - In the trace the X enters as the parity check of CRC entries that were
   never written. In the RTL a parity error there ends the hypothesis as
   HYP_MEM_ERROR, which is reported as an error and never as a detection.
-  Were the netlist to do the same on real power-up values, a decodable DCI
-  would be lost with an error code, not reported wrongly.
 - The replay cannot show what the netlist does after cycle 2,527, because
   AWVALID stays X, so a stall of the record writer is not ruled out.
-
-The next step is a new trace of cycles 2,480 to 2,527 on the last netlist.
 
 Codeword stores
 ~~~~~~~~~~~~~~~
@@ -189,8 +251,10 @@ gate-level tests (the last during its shell synthesis). We list it as a
 miss. The one-engine top level stands for it: ``make synth
 DESIGN=fth_top_e1`` met 384 MHz before placement with 0.414 ns and no end
 under 0.3 ns, 1,196,390 cells, on the RTL before the queue entry reset of the
-engine, and the engine with that reset (``make synth DESIGN=fth_pe``, run 7
-of the design notes) meets with the same 0.414 ns, 742,474 cells. This is a
+engine, and the engine with that reset (``make synth DESIGN=fth_pe``) met
+with the same 0.414 ns, 742,474 cells. The engine
+of the current RTL meets with 0.158 ns, 762,611 cells (``make synth
+DESIGN=fth_pe``). This is a
 gap in timing sign-off, not a data fault.
 
 Layout
@@ -213,7 +277,7 @@ cells needs 9 to 10 GB in detailed routing, and only one such run fits
 beside other work here (Fathom-SCL design notes, "Results" under "Layout").
 
 Some logic has no layout run at its shipped size. The load ports of fth_llr
-(59,157 cells) are laid out with a window of four words, which shortens
+(60,791 cells) are laid out with a window of four words, which shortens
 their worst path from 41 to 34 cells of logic. Of the partial sums of a
 frame (``fth_pe_psum``, 87,144 cells), stages 8 and 7 have runs at list size
 8 (``fth_pe_psum_s8`` with 40,740 cells and ``fth_pe_psum_s7`` with 25,936
@@ -223,11 +287,11 @@ own logic of fth_pe_core and fth_crc are laid out at the proof size only,
 and the own logic of fth_pe and of fth_llr in no run at all. All of it is
 timed before placement (``make synth``).
 
-The load ports of fth_llr at their shipped window fail setup by 0.079 ns
+The load ports of fth_llr at their shipped window fail setup by 0.021 ns
 before placement in a run of their own (``make synth DESIGN=fth_llr_load``,
-144 endpoints, all from ``i_wr_next``), because the port budget gives 0.25
+120 endpoints, all from ``i_wr_next``), because the port budget gives 0.25
 of the period to the register and gate in front of that port. The whole unit
-meets with 0.276 ns (``make synth DESIGN=fth_llr``), so no path of the
+meets with 0.277 ns (``make synth DESIGN=fth_llr``), so no path of the
 shipped design is known to fail.
 
 A path split between two layout runs with logic on both sides of the
@@ -246,21 +310,27 @@ notes, "Latency budget").
 
 With the older frame first, the engine-bound runs are slower, although far
 inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220 before,
-``make test-top_perf``) and 4,791 in throughput (4,510 before, ``make
-test-top_main``), with instruction-supply stalls at 7.9 % of frame cycles
+``make test-top_perf``) and 4,792 in throughput (4,510 before, ``make
+test-top_main``), with instruction-supply stalls at 7.87 % of frame cycles
 (3.5 % before), in the coverage build with seed 1. The younger frame now
 waits for the older one's idle cycles on the macros, and the cost has not
-been won back. The worst mixed batch got faster (7,294 cycles, 7,476
-before).
+been won back. The latest-first load order of fth_llr cost 1 cycle in
+throughput (4,791 before) and 29 cycles in the worst mixed batch (7,323
+cycles in perf_mixed, 7,294 before), while perf_latency (876) and the worst
+of perf_load_contention (882) did not change.
 
-The read allocation of fth_llr bounds an engine load of an AL 8 or AL 16
-candidate only to 137 cycles (Fathom-SCL design notes, "Load time bound"),
-above the 61 cycles that the top-level latency budget leaves, so the
-900-cycle target is not shown to hold while four engines load from one bank.
-``tb_llr`` holds every load to 61 cycles (``make test-llr``). The worst load
-found is 48 cycles, in the write clash case, and the worst-order case of the
-bound reaches 45. A longer load would delay a result, not change it, and
-every load ends within the bound, so it cannot hang the block.
+fth_llr reads the latest load first, where a load's lateness is the cycles
+since its request less the index of its oldest waiting sub-block, and the
+rotating turn breaks ties. The order is registered a cycle ahead. We tried
+once to derive a load time bound from this order and found none at or under
+the 61 cycles that the top-level latency budget leaves (900 - 879 + 40), so
+the 900-cycle target is not shown to hold while four engines load from one
+bank. We list it as a miss (Fathom-SCL design notes, "Load time bound"). The
+137-cycle bound of the earlier order rested on the turn alone and no longer
+applies. ``a_load_bound`` (``LOAD_BOUND`` in ``fth_llr_pkg``) fails any load
+longer than 61 cycles in every simulation, and the worst load found is 43
+cycles over seeds 1 to 8 (``make test-llr``, 48 on the earlier order). A
+longer load would delay a result, not change it.
 
 The rate matcher sends fewer than 16 coded bits per cycle for E below 128,
 because its lane group spans at most two short columns of the interleaver
@@ -269,6 +339,27 @@ test-rm`` measures the rate from E = 128 up. The 159 vectors below E = 128
 are bit-exact in enc_vectors of ``make test-top_enc``.
 
 None of these changes a result.
+
+Interface limitations
+~~~~~~~~~~~~~~~~~~~~~
+
+Four behaviours of the block are limitations for software in this release,
+each with the rule that avoids it in the interface specification.
+
+- Setting SRCH_EN from 0 while a batch is in the block restarts ingest and
+  can leave a batch slot busy until reset. Software must first see every
+  consumed descriptor's status posted, SRCH_IDLE = 1 and no descriptor read
+  in flight (Fathom-SCL interface specification, "LLR stream
+  (subordinate)").
+- fth_dma drops a second AXI log entry of the same source while its first
+  waits, even with room in the log, and counts it in CNT_LOG_DROP
+  (Fathom-SCL interface specification, "Error log entry").
+- A failed summary write logs hypothesis 0, like a failed write of record 0,
+  so software must treat both as not written ("Error log entry").
+- ENC_IDLE can read 1 while an encode payload read or status write is in
+  flight (Fathom-SCL interface specification, "Registers").
+
+A block used within these rules neither corrupts a result nor hangs.
 
 CI run time
 ~~~~~~~~~~~

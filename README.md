@@ -123,7 +123,7 @@ runs that have not finished.
 
 The gate-level tests run the netlist of `fth_top_e1` (fth_top with one
 engine). The results below are from the netlist of the RTL before the two X
-changes of fth_crc_buf and fth_pe_prog. A netlist of today's RTL is made
+changes of fth_crc_buf and fth_pe_prog. A netlist of the current RTL is made
 (`make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`) but has not been replayed.
 
 | target | last result |
