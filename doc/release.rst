@@ -252,10 +252,9 @@ miss. The one-engine top level stands for it: ``make synth
 DESIGN=fth_top_e1`` met 384 MHz before placement with 0.414 ns and no end
 under 0.3 ns, 1,196,390 cells, on the RTL before the queue entry reset of the
 engine, and the engine with that reset (``make synth DESIGN=fth_pe``) met
-with the same 0.414 ns, 742,474 cells. The engine
-of the current RTL meets with 0.158 ns, 762,611 cells (``make synth
-DESIGN=fth_pe``). This is a
-gap in timing sign-off, not a data fault.
+with the same 0.414 ns, 742,474 cells. The engine of the current RTL meets
+with 0.158 ns, 762,611 cells (``make synth DESIGN=fth_pe``). This is a gap
+in timing sign-off, not a data fault.
 
 Layout
 ~~~~~~
