@@ -3447,8 +3447,8 @@ unit        cells      area (um2)    macros  WC slack  failing  ends      run ti
 fth_frz     94,997     26,453        4       0.897 ns  0        not       7 min 36 s  ``make synth DESIGN=fth_frz``
                        (12,905 in                               recorded
                        cells)
-fth_llr     80,897     55,109        19      0.276 ns  0        43        not         ``make synth DESIGN=fth_llr``
-                       (10,115 in                                         recorded
+fth_llr     82,691     55,280        19      0.277 ns  0        63        not         ``make synth DESIGN=fth_llr``
+                       (10,286 in                                         recorded
                        cells)
 fth_csr     25,131     3,463         0       0.878 ns  0        0         not         ``make synth DESIGN=fth_csr``
                                                                           recorded
@@ -3467,8 +3467,12 @@ fth_rm      98,375     12,304        1       1.065 ns  0        not       2 min 
                        cells)
 fth_ras     5,562      701           0       1.240 ns  0        not       22 s        ``make synth DESIGN=fth_ras``
                                                                 recorded
-fth_pe      742,474    127,011       24      0.414 ns  0        not       79 min 2 s  ``make synth DESIGN=fth_pe``
-                                                                recorded
+fth_pe      762,611    128,777       24      0.158 ns  0        494       91 min 1 s  ``make synth DESIGN=fth_pe``
+                       (91,431 in
+                       cells)
+fth_pbch    12,875     2,658         12      1.014 ns  0        0         1 min 28 s  ``make synth DESIGN=fth_pbch``
+                       (1,841 in
+                       cells)
 fth_top     3,303,231  596,705       115     0.109 ns  0        not       24 min      ``make synth DESIGN="fth_pe fth_top"``
                        (404,507 in                              recorded
                        cells)
@@ -3481,7 +3485,7 @@ fth_top_e1  1,196,390  245,215       48      0.414 ns  0        0         about 
 unit        worst path (cells of logic)
 ==========  ====================================================================
 fth_frz     ``i_prog_cancel_valid[0]`` to ``o_prog_data[100]`` (10)
-fth_llr     ``u_load.head_r`` to ``u_load.o_rd_addr`` (45)
+fth_llr     ``u_load.head_r`` to ``u_load.o_rd_addr`` (43)
 fth_csr     ``i_paddr[2]`` to ``o_log_ready[2]`` (9)
 fth_dma     ``i_esr[9]`` to ``o_sstat_ready`` (12)
 fth_srch    ``i_scand[12]`` to ``u_accept.hyp_count_r[8]`` (23)
@@ -3490,7 +3494,10 @@ fth_crc     ``i_node_frame`` to ``o_node_ready`` (13)
 fth_enc     ``i_ejob[80]`` to ``slot_busy_r[0]`` (20)
 fth_rm      ``i_now[5]`` to ``u_drain.o_estat[95]`` (19)
 fth_ras     ``i_wdog_scale[5]`` to ``limit_r[172]`` (17)
-fth_pe      ``u_core/o_pe_chunk[0]`` to a stage 3 LLR flop of frame 0 (47)
+fth_pe      ``u_path/anc_r[28]`` to ``g_frame[0].u_frame.u_ptr/count_r[181]``
+            (38)
+fth_pbch    a store macro read of ``u_store.g_slot[2]`` to
+            ``o_ecc_uncorr_inc[1]`` (16)
 fth_top     a stage 7 macro read of ``g_engine[0].u_pe`` to its
             ``u_path/o_pm[108]`` (54)
 fth_top_e1  the engine's own, from the chunk select of fth_pe_core to an LLR
@@ -3507,15 +3514,25 @@ The rows were measured on these RTL versions:
   steps first, fth_enc_xform clears its row banks at reset, fth_rm resets
   TLAST, and NUM_ENGINES has become a parameter of fth_top. fth_crc is
   unchanged.
-- fth_llr on its eight sub-banks and single accumulator (see "fth_llr",
-  "Synthesis").
+- fth_llr on the current RTL, with the latest-first load order (see
+  "fth_llr", "Synthesis"). Its load ports alone (``make synth
+  DESIGN=fth_llr_load``, 60,791 cells) fail setup by 0.021 ns on 120
+  endpoints, all from ``i_wr_next``, because of the port budget of a run of
+  their own. The whole unit meets on the same paths.
 - fth_csr with PRDATA and PSLVERR on flops. Its worst path is an
   ERRLOG_POP write, which frees a log slot in the same cycle and so reaches
   the grant of the error ports.
-- fth_pe on the current engine RTL, except that the partial sums were one
-  module and not split into stage modules, a change that a Yosys
-  equivalence check proves to change no register or output (Fathom-SCL verification,
-  "Equivalence of the partial-sum split").
+- fth_pe on the current engine RTL, with the entries of fth_crc_buf
+  cleared at reset and the CRC lanes of fth_pe_prog gated by the live head
+  word. Of its 494 endpoints under 0.3 ns, 369 are the slot reference
+  counts ``count_r`` of fth_pe_ptr, 93 stage LLR chunk flops of
+  fth_pe_llr_mem and 32 the write data of the bit-memory macros, and 401 of
+  them start at ``u_path/anc_r``, the ancestor register of fth_path. The
+  engine before those two changes (commit 65f6586) gave 763,818 cells,
+  0.150 ns and 504 endpoints under 0.3 ns on the same path group, so the
+  changes cost no timing.
+- fth_pbch on the current RTL. It is a unit of PBCH combining that fth_top
+  does not instantiate, synthesized alone and not laid out yet.
 - fth_top on the snapshot of the first item, joined with the engine of that
   snapshot. The row counts the joined netlist, four engines included. That engine has none of the timing registers F, G and H below,
   and that fth_llr predates the sub-banks, so the row counts 8 bank macros
@@ -3525,7 +3542,9 @@ The rows were measured on these RTL versions:
 - fth_top_e1 on the RTL with timing register H and the registered APB read,
   before the entry reset of the engine's queues. The shell synthesis took
   51 min 36 s beside the engine run, and the timing step, run on its own
-  with the target's script, about 3 minutes.
+  with the target's script, about 3 minutes. The netlist of the current RTL
+  for the gate-level tests was made without the timing step (``make synth
+  DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s), so it gives no figures.
 
 fth_top with four engines has not been synthesized on the current RTL. Its
 join and timing steps need 7 to 12 GB, and each of its three attempts was
