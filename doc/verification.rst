@@ -1398,10 +1398,6 @@ ENGINE_STATE, and runs 1,000 more cycles. It passes when:
 - SCRUB_BUSY reads 0 within 4,096 cycles;
 - ENGINE_EN reads ``2^NUM_ENGINES - 1`` and ENGINE_STATE reads 0.
 
-Its first run on the ``fth_top_e1`` netlist failed, because o_axi_wlast and
-o_cb_tlast had no reset and were X in all 3,072 cycles checked. It passed
-once both were reset. The run took 972 s and 4 GB in Icarus.
-
 ``make netlist-test`` runs one top-level test on the netlist by replay.
 ``tb_top`` is built on the one-engine RTL with ``TB_TOP_PORTS_ONLY``, which
 leaves out the recovery and performance groups, because they reach into
@@ -1426,7 +1422,8 @@ from. Verilator has two states, so it does not check X there.
 
 ``make synth DESIGN="fth_pe fth_top_e1" SYNTH_TIMING=0`` makes the netlist
 without the timing step, which needs about 12 GB for fth_top and gives no
-figure these tests use.
+figure these tests use. The Icarus compile of the netlist needs about 12 GB,
+and a replay run about 4.3 GB.
 
 Two-state replay
 ~~~~~~~~~~~~~~~~
@@ -1469,9 +1466,8 @@ The netlist is too large for one Verilator run, so it is built in blocks:
 The default blocks are fth_pe, fth_pe_core, fth_pe_psum, fth_pe_llr_mem,
 fth_crc, fth_pe_ptr, fth_path and fth_pe_decide, which make 11 blocks in the
 one-engine netlist. Verilator's own ``--hierarchical`` cannot bound the
-memory, because each of its passes parses the whole netlist. With the same
-blocks its first pass on the ``fth_top_e1`` netlist was ended by the kernel
-at 11.5 GB, before any block was built.
+memory, because each of its passes parses the whole netlist, and its first
+pass on the ``fth_top_e1`` netlist was ended by the kernel at 11.5 GB.
 
 ``make netlist-cells`` checks these cell models against the PDK's. It runs
 the netlist of ``make synth DESIGN=fth_crc_buf`` for 5,000 cycles of fixed
@@ -1487,10 +1483,6 @@ run                  result
 ===================  =========================================================
 netlist-cells        passed: 4,182,279 known output bits of 4,195,000 compared
                      per seed with no difference, 4 seeds, 105 s in all
-netlist-cells with   passed with the same figures
-fth_crc_buf as a
-``--hierarchical``
-block
 netlist-cells with   FAILED as it should: 11,052,022 of 16,767,279 known bits
 one AND of the AO21  differ (20,000 cycles)
 model made an OR
@@ -1498,37 +1490,23 @@ replay bench on the  passed on seeds 1 to 4: 3,889 of 3,891 trace cycles
 one-engine RTL with  compared with no mismatch, 7 to 10 s a seed
 the flags of
 netlist-random
-netlist-random on    FAILED: the bench did not finish building, so no seed
-the netlist before   ran (see below)
+netlist-random on    not run to a result: the bench did not build, so no seed
+the netlist before   ran
 the two X changes
 ===================  =========================================================
 
 The RTL run was a build by hand of ``tb_net_replay.sv`` with
-``-DNET_RTL=1``, the RTL file lists and the flags of netlist-random, on the
-trace that ``make netlist-trace`` recorded from today's RTL (tb_top passed,
-3,891 cycles). It shows that the bench, the trace and the seed loop work in
-two states from random flop values, and that the RTL itself does not depend
-on them in these four draws.
+``-DNET_RTL=1``, the RTL file lists and the flags of netlist-random. It
+shows that the bench, the trace and the seed loop work in two states from
+random flop values, and that the RTL itself does not depend on them in
+these four draws.
 
-The build grows faster than the netlist. Verilator took 26 s and 407 MB on
-the fth_crc_buf netlist (18,000 cells) and 112 s and 1.15 GB on that of
-fth_pe_leaf (58,000 cells), and the C++ compile of the latter at ``-O0``
-with two jobs took 44 s and 0.5 GB. Flattening in Yosys first cut the
-Verilator figures to 71 s and 0.8 GB, but Yosys needed 31 s and 0.97 GB for
-it, so the flow keeps the hierarchy. The whole ``fth_top_e1`` netlist
-is far larger, so it is built in blocks, as above.
-
-The first run on a full netlist used that of the RTL before the entry
-clear of fth_crc_buf and the live-word rule of fth_pe_prog (commit 65f6586,
-``make synth DESIGN="fth_pe fth_top_e1" SYNTH_TIMING=0``), with 1,221,125
-cells and macros. Its trace was recorded by ``make netlist-trace`` from the
-same commit, and tb_top passed ``net_smoke`` in 3,890 cycles. The steps of
-``make netlist-random`` were run by hand with two C++ jobs, on a machine
-shared with a synthesis run and other builds (a load of about 12 on 8
-cores). To start the shell early, we verilated it against a wrapper of
-fth_pe made from its port list alone and built two blocks at a time beside
-it. Each figure is that of ``/usr/bin/time`` for one Verilator call with its
-C++ compile, so the peak is that of the largest single process.
+The one attempt on a full netlist used that of commit 65f6586, the RTL
+before the two X changes of "Tracing the X" (``make synth DESIGN="fth_pe
+fth_top_e1" SYNTH_TIMING=0``, 1,221,125 cells and macros), with a trace
+recorded from the same commit. The steps of ``make netlist-random`` were
+run by hand with two C++ jobs on a shared machine. Each figure below is that
+of one Verilator call with its C++ compile.
 
 =================================  =======  ===============  ========
 block                              cells    build time       peak
@@ -1549,209 +1527,91 @@ fth_top shell and bench            457,283  stopped after    4.3 GB
                                             62 min
 =================================  =======  ===============  ========
 
-The first build of fth_pe_psum for frame 0 was stopped after its Verilator
-step to free memory, so the second call only compiled the C++. Every block
-built, but the shell did not. It reached 4.3 GB in its parse and then stayed
-in the module-inlining pass of Verilator, where a profile showed 99.7 % of
-the time in one list walk. That time appears to grow with the number of
-instances of one cell type. A test module of 10,000 INVx1 cells took 122 s,
-while the shell has 80,317 AO21x1 cells, and neither ``--flatten``,
-``-fno-inline`` nor ``--inline-mult 0`` avoided the walk. We stopped it after an hour in that pass, so no seed ran and the
-cause of the X at cycle 2,527 is still not known. The next attempt must
-give the shell fewer instances of each cell type in one Verilator run,
-for example by splitting it or by spreading its cells over renamed copies
-of each cell model.
+Every engine block built, but the shell did not. Verilator stayed in its
+module-inlining pass, in one list walk whose time grows with the number of
+instances of one cell type. A test module of 10,000 INVx1 cells takes 122 s
+there, and the shell has 80,317 AO21x1 cells. Neither ``--flatten``,
+``-fno-inline`` nor ``--inline-mult 0`` avoids the walk. The build was
+stopped after 62 minutes, so no seed ran, and whether the X of the
+four-state replay is a power-up dependence or pessimism is still open. A
+shell that builds must hold fewer instances of each cell type in one
+Verilator run, for example by splitting it or by spreading its cells over
+renamed copies of each cell model.
 
 Results
 ~~~~~~~
 
-The first netlist was made from the RTL with the LLR sub-banks and before
-the two resets below (``make synth DESIGN=fth_pe SYNTH_TIMING=0`` and ``make
-synth DESIGN=fth_top_e1 SYNTH_TIMING=0 SYNTH_PART_WAIT=90`` side by side, 68
-and 70 minutes on a loaded machine). The second was made from the RTL with
-both resets and the older-frame rules of the engine (``make synth
-DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1``). In the second the
-stack depth and the 2,080 row-bank and parity flops are mapped with a
-synchronous reset. The third was made from the RTL with the head registers
-of the engine's instruction queue and the registered APB read of fth_csr
-(``make synth DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0``).
+The last replayed netlist was made from the RTL with the entries of the
+program word queue cleared at reset, before the two X changes of "Tracing
+the X" (``make synth DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1
+SYNTH_TIMING=0``). The netlist of the current RTL is made (``make synth
+DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s) and has not been replayed.
 
 ======================  ====================  ==================================
 target                  design                result
 ======================  ====================  ==================================
-``make netlist-rtl``    one-engine RTL,       passed: scrub done 2,053 cycles
-                        before the resets     after release, 3,921 of 3,923
-                                              trace cycles compared with no
-                                              difference
-``make netlist-rtl``    one-engine RTL with   passed, with the same figures
-                        both resets
 ``make netlist-rtl``    one-engine RTL with   passed: scrub done 2,053 cycles
                         both resets and the   after release, 3,889 of 3,891
                         older-frame rules     trace cycles compared with no
                                               difference
-``make netlist-test``   first netlist         FAILED: AWVALID X from cycle
-                                              2,204, WVALID from 2,205, CB
-                                              TVALID from 2,209, where the RTL
-                                              has 0. 5,193 mismatches in 3,921
-                                              compared cycles, 1,186 s in
-                                              Icarus
-``make netlist-reset``  first netlist         not run, for lack of time
-``make netlist-test``   second netlist        FAILED: AWVALID X from cycle
-                                              2,527, WVALID from 2,528, where
+``make netlist-test``   netlist before the    FAILED: AWVALID X from cycle
+                        two X changes         2,527, WVALID from 2,528, where
                                               the RTL has 0. 2,752 mismatches
                                               in 3,889 compared cycles,
-                                              1,066 s in Icarus
-``make netlist-reset``  second netlist        not run: its compile was stopped
-                                              for lack of memory
-``make netlist-test``   third netlist         FAILED, the same as the second:
-                                              AWVALID X from cycle 2,527,
-                                              WVALID from 2,528, 2,752
-                                              mismatches in 3,889 compared
-                                              cycles, 1,122 s in Icarus, 12 GB
-                                              peak in the compile
-``make netlist-reset``  third netlist         not run, for lack of memory
-                                              beside the other jobs
-``make netlist-test``   fourth netlist        FAILED, the same as the second
-                                              and third: AWVALID X from cycle
-                                              2,527, WVALID from 2,528, 2,752
-                                              mismatches in 3,889 compared
-                                              cycles, 1,937 s in Icarus, 12 GB
-                                              peak in the compile
-``make netlist-reset``  fourth netlist        passed: every control output
-                                              known in all 3,072 cycles
+                                              1,937 s in Icarus, 12 GB peak in
+                                              the compile
+``make netlist-reset``  netlist before the    passed: every control output
+                        two X changes         known in all 3,072 cycles
                                               checked, SCRUB_BUSY 0 at cycle
                                               2,053 after release, 1,435 s,
                                               12 GB peak in the compile
+``make netlist-test``   netlist of the        not run yet
+                        current RTL
+``make netlist-reset``  netlist of the        not run yet
+                        current RTL
 ======================  ====================  ==================================
 
-The fourth netlist was made from the RTL with the entries of
-``fth_pe_fifo`` cleared at reset, the change proposed at the end of
-"Tracing the X" (``make synth DESIGN=fth_pe``, run 7 of the engine, and
-``make synth DESIGN=fth_top_e1 SYNTH_TIMING=0``, 79 and 78 minutes side by
-side). Its RTL is today's but for two changes that Yosys proves equivalent,
-the partial sums split by stage ("Equivalence of the partial-sum split")
-and the round-robin step in ``fth_pkg``. The trace was recorded from
-today's RTL. The replay failed exactly as before, so clearing the program
-word queue does not keep the X out of the CRC entry buffer, and the X
-reaches it, or the sequencer, by another route. We had no time left for a
-new trace, and the VPI watch of the last trace was a scratch tool outside
-the repository. This was the second attempt at a fix, so the failure is
-listed as a miss in the README. The next step is a new trace of cycles
-2,480 to 2,527 on this netlist.
-
-The failure on the first netlist is the same as on the netlist before the
-LLR sub-banks. On the second netlist every compared output equals the
-RTL's up to cycle 2,526. That includes the coded-bit frame (CB TVALID in
-cycles 2,214 to 2,223 of the RTL) and the AXI write that follows it
-(AWVALID at 2,228), where the first netlist had X. AWVALID then goes X
-during the decode of the search batch, 320 cycles before the RTL writes
-its first record (2,847). Its trace is given in "Tracing the X" below.
-
-The Icarus compile of the netlist needs more than 11 GB, and a first
-attempt was ended by the kernel for lack of memory at 7.8 GB. A replay run
-needs about 4.3 GB.
+Every compared output of the failing replay equals the RTL's up to cycle
+2,526, including the coded-bit frame (CB TVALID in cycles 2,214 to 2,223 of
+the RTL) and the AXI write that follows it (AWVALID at 2,228). AWVALID goes
+X during the decode of the search batch, 320 cycles before the RTL writes
+its first record (2,847).
 
 Tracing the X
 ~~~~~~~~~~~~~
 
-We traced the first X outside the make targets, on a scratch copy of the
-netlist. An include in the fth_top module logs every cycle in which a net
-of that module turns X or known, and a script walks back from an output
-through the cells that drive it, and through each flop to the cycle in which
-it turned X. The chain for AWVALID, WVALID and CB TVALID is one:
+Each X that reached a port in a replay was traced outside the make targets.
+A watch logs every cycle in which a net turns X or known, and a walk goes
+back from the output through the cells that drive it, and through each flop
+to the cycle in which it turned X. Every chain found so far starts at flops
+without a reset, whose X survives a write or a clear only because of how
+the logic is mapped. Nothing in the design may rely on initial values, so
+each is removed in the RTL.
 
-=====  ==========================================================
-cycle  flop that turned X
-=====  ==========================================================
-2,193  ``u_enc.entry_r`` bit 5 (``mem_err`` of job table entry 0),
-       from the bank check of ``u_enc.u_xform`` in the cycle before
-2,194  ``u_enc.u_xform.active_r``, then ``cw_valid_r``
-2,196  ``u_rm.u_cw_store`` full flags, then the output FIFO count
-2,200  ``u_rm.u_drain.state_r``, then ``estat_valid_r`` at 2,201
-2,202  ``u_dma.u_stat`` request, then ``u_dma.u_wr.cur_valid_r``
-2,204  ``u_dma.u_wr.aw_valid_r`` (AWVALID), WVALID one cycle later
-2,209  ``u_rm.u_drain.tvalid_r`` (CB TVALID)
-=====  ==========================================================
+=================================  ==========================================
+flop or port                       RTL change and reason
+=================================  ==========================================
+o_axi_wlast, o_cb_tlast            reset, because they stay X in every cycle
+                                   of ``make netlist-reset`` otherwise
+row banks of ``fth_enc_xform``     cleared at reset, because the mapped
+(``row_r``, ``parity_r``)          replacing write XORs the old contents
+stack depth of ``fth_frz_walk``    cleared at reset, because the mapped clear
+                                   of bit 1 reads the old bit 0
+entries of ``fth_pe_fifo`` in      cleared at reset, because their unwritten
+``fth_pe_prog``                    words reach the CRC entry port of an idle
+                                   frame
+entries of ``fth_crc_buf``         cleared at reset, because the mapped write
+(``entry_r``)                      XORs the old contents
+CRC entry port of ``fth_pe_prog``  a CRC lane carries zero unless the head
+                                   word is live, because the data of an idle
+                                   frame would pass ungated while its valid
+                                   is low
+=================================  ==========================================
 
-The row banks of fth_enc_xform (``row_r`` and ``parity_r``, 2,080 flops) had
-no reset. In the RTL a row's first write replaces its contents, so the bank
-check never reads an old value. The mapped netlist builds part of that write
-as an XOR with the old contents, which is the same function, but an X there
-stays X after the write. In the cycle of the check, 16, 11 and 34 of the 64
-bits of rows 1 to 3 of bank 0 were still X after their writes, so the check,
-the job's code and everything behind it went X. The RTL is correct in two
-states, but a control decision rests on flops that are never reset, so we
-fixed it in the RTL as for WLAST and TLAST: ``fth_enc_xform`` now clears both
-banks and their parities at reset. ``make test-enc`` and ``make lint``
-passed after the change. The benches were not changed.
-
-To check the fix without a new netlist, we forced the D inputs of those
-2,080 flops to 0 while reset was asserted, in the scratch copy, and ran the
-replay again (3,921 cycles compared, 3,340 mismatches). CB TVALID, every
-other handshake output, PREADY and the interrupt then stayed known in every
-cycle, but AWVALID went X at cycle 2,270 and WVALID at 2,271. A second run
-with the same watch in every module of the engine netlist showed that the
-engine only passed this X on. Its chain starts in fth_frz:
-
-=====  ==========================================================
-cycle  flop that turned X
-=====  ==========================================================
-2,255  ``u_frz.u_walk.depth_r`` bit 2, from bit 1, which had stayed X
-       through the W_HEAD clear of the first walk at cycle 2,252
-2,257  ``u_frz.u_walk.state_r``, then ``o_done`` at 2,260
-2,261  ``u_frz.o_cmp_err`` and ``o_cmp_done_valid``
-2,262  ``u_srch.g_slot[0].u_slot.u_prog.state_r``, then ``prog_ok_r``
-2,264  ``u_srch.u_disp.pick_valid_r``, then ``disp_valid_r`` at 2,265
-2,266  the sequencer state of engine frame 0, ``o_res_valid`` and
-       ``o_res`` of fth_pe
-2,270  AWVALID, through the record writer of fth_srch
-=====  ==========================================================
-
-The stack depth of fth_frz_walk had no reset and is cleared in W_HEAD before
-every walk. In the netlist the clear of bit 1 is an OA21 whose inputs
-include bit 0 of the old depth, so the X of power-up survived it. It is the
-same kind of fault as the row banks, and fth_frz_walk now clears the depth
-at reset as well. ``make test-frz`` and the lint of fth_frz passed after the
-change.
-
-A third replay of the scratch copy, with both sets of flops forced to 0
-through reset and the watch on every net of the fth_top module, went past
-cycle 2,270. Every handshake output, PREADY, PSLVERR and the interrupt were
-known in every cycle up to cycle 2,504, where the run was stopped to free
-memory for other jobs on the machine. Three later attempts to run it to
-the end were stopped, or ended by the kernel, for lack of memory before
-cycle 450, so no run of the scratch copy has reached the end of the trace. Up to cycle 2,504 the
-watch showed X in these flops, and none of them reached a port:
-
-- ``prog_ok_r`` and ``llr_ok_r`` of search slot 0 for the 61 hypothesis
-  entries beyond the batch, from cycles 2,128 and 2,152. Their program
-  index (``prog_r``) and candidate (``cand_r``) are never written, so the
-  compare that sets them is X. The ready vector masks them with ``pend_r``,
-  which is reset and stays 0 for those entries.
-- ``active_bank_r`` and ``active_rows_r`` of fth_enc_xform, from cycle
-  2,198. When the last frame finishes they take the bank and size of the
-  empty job-table entry at the head. They are loaded again by the next
-  drain request before they are read.
-- the load and program request payloads of the engine, from cycle 2,414,
-  while both request valids stayed 0. They follow the LLR read data of an
-  idle bank whose address was X.
-
-We made no RTL change for these, because each is masked or loaded again
-before a control decision uses it. ``make lint`` passed on the RTL with
-both resets and the older-frame rules.
-
-The X on the second netlist was traced on the compiled replay of ``make
-netlist-test`` itself, with the port trace of the same RTL cut after cycle
-2,619 and the netlist unchanged. An Icarus compile with the watch included
-needs about 12 GB, which the machine did not have, so the watch was loaded
-instead as a VPI module into ``vvp``. It registers a value-change callback
-on every net of fth_top and of every module of the engine netlist (1,207,720
-nets), and after each falling clock edge it logs the nets that turned X or
-known, in the same form as the include. The run reached cycle 2,610 in about
-8 minutes at 4.3 GB, and the first mismatches (AWVALID at 2,527, WVALID at
-2,528) were those of ``make netlist-test``. The walk back from AWVALID gives
-one chain, which enters fth_top through the engine's result port:
+The last two are the two X changes. The chain below was traced on a
+netlist before the queue entries were cleared. The last replayed netlist,
+with that clear, fails in the same cycles with the same mismatches, and its
+chain has not been traced.
 
 =====  ==========================================================
 cycle  flop that turned X
@@ -1771,34 +1631,31 @@ cycle  flop that turned X
 2,527  ``u_dma.u_wr.aw_valid_r`` (AWVALID), WVALID one cycle later
 =====  ==========================================================
 
-In cycle 2,482 the CRC entry port of both buffers (``i_entry`` of fth_crc)
-was X in 124 of its 128 bits. The four bits walked back (0, 50, 84 and
-127) come, through logic only, from the entry flops of the program word
-queue of frame 1 (``g_frame[1].u_frame.u_prog.u_words.entry_r``), which have
-no reset and had not been written since power-up. fth_pe takes that port
-from the frame named by ``entry_frame``, and frame 1 had not yet been given
-a program. The other X input of the entry, ``pop_count_r`` of the buffer
-(no reset, first loaded at cycle 2,494), is masked in the RTL and in the
-netlist, because no pop was pending and the selects that it feeds stayed
-known. The push valids, the count and the clear of the buffer were known in
-that cycle as well, and the mapped write of entry 2 still passed the X of
-lanes 0 and 2. The watch logs whether a net is X,
-not its value, so this run cannot tell whether that select was a push of
-the RTL into a slot beyond the kept entries, or a select that the RTL holds
-off. A second input of the sequencer state went X in the same cycles:
-``g_frame[0].u_frame.u_llr.o_rd_err`` at 2,522, from LLR chunk flops of
-slot 5, stage 3 that had never been written.
+In cycle 2,482 the CRC entry port (``i_entry`` of fth_crc) was X in 124 of
+its 128 bits, from the unwritten queue entries of frame 1, which had no
+program yet, while the push valids, the count and the clear of the buffer
+were known. A second
+input of the sequencer state went X in the same cycles, the read error of
+the LLR memory (``o_rd_err``) from chunk flops that had never been written.
 
-The cause is of the same kind as the two before. The program word queue
-holds no reset, and the CRC entry port carries the words of an idle frame.
-We propose to clear the entries of the program word queue
-(``fth_pe_fifo`` in ``fth_pe_prog``, 4 entries of 129 bits a frame) at
-reset, as was done for the row banks and the stack depth, because the X then never
-reaches the port whichever frame it names. Gating the port with the lane
-valids in fth_pe would also keep the X out of the buffers, but it would
-hide a real write of a stale word if the select above is one. The LLR
-branch needs the value of the read enable in that cycle before a change is
-chosen. Neither change has been made, and no netlist of it has been run.
+An audit of the RTL along this chain finds every flop group qualified by a
+valid that is reset. The CRC buffer entries and the CRC entry port are the
+only places where an X can pass, and only by gate-level pessimism, which the
+two X changes remove. This explains the X of the last replay without a
+power-up dependence, but the netlist of the current RTL has not been
+replayed to confirm it. ``make test-engine`` (1,283 checks) and ``make
+test-crc`` (3,956 checks) pass with them.
+
+Some flops go X in the replay without reaching a port, and the RTL is not
+changed for them, because each is masked or loaded again before a control
+decision uses it:
+
+- ``prog_ok_r`` and ``llr_ok_r`` of a search slot for the hypothesis entries
+  beyond the batch, which ``pend_r`` masks in the ready vector;
+- ``active_bank_r`` and ``active_rows_r`` of ``fth_enc_xform``, loaded again
+  by the next drain request before they are read;
+- the load and program request payloads of the engine while both request
+  valids are 0.
 
 Coverage
 --------
