@@ -94,11 +94,8 @@ class fth_top_ras_tests;
       "ras_crc_flips": t_crc_flips();
       "ras_llr_reads": t_llr_reads();
       "ras_close_walk": t_close_walk();
-<<<<<<< HEAD
       "ras_long_batch": t_long_batch();
-=======
       "ras_engine_off": t_engine_off();
->>>>>>> iftests
       default: found = 1'b0;
     endcase
     if (found) base.test_failures += enc.failures - enc_failures;
