@@ -3473,8 +3473,8 @@ fth_pe      762,611    128,777       24      0.158 ns  0        494       91 min
 fth_pbch    12,875     2,658         12      1.014 ns  0        0         1 min 28 s  ``make synth DESIGN=fth_pbch``
                        (1,841 in
                        cells)
-fth_top     3,303,231  596,705       115     0.109 ns  0        not       24 min      ``make synth DESIGN="fth_pe fth_top"``
-                       (404,507 in                              recorded
+fth_top     3,579,566  642,556       120     0.158 ns  0        1,976     75 min      ``make synth DESIGN="fth_pe fth_top"``
+                       (433,072 in                                        41 s
                        cells)
 fth_top_e1  1,196,390  245,215       48      0.414 ns  0        0         about       ``make synth DESIGN=fth_top_e1
                        (147,770 in                                        55 min      SYNTH_TIMING=0``, then its timing
@@ -3498,8 +3498,8 @@ fth_pe      ``u_path/anc_r[28]`` to ``g_frame[0].u_frame.u_ptr/count_r[181]``
             (38)
 fth_pbch    a store macro read of ``u_store.g_slot[2]`` to
             ``o_ecc_uncorr_inc[1]`` (16)
-fth_top     a stage 7 macro read of ``g_engine[0].u_pe`` to its
-            ``u_path/o_pm[108]`` (54)
+fth_top     the engine's own, ``u_path/anc_r[28]`` of ``g_engine[0].u_pe`` to
+            ``count_r[181]`` of its frame 0 ``u_ptr`` (38)
 fth_top_e1  the engine's own, from the chunk select of fth_pe_core to an LLR
             flop
 ==========  ====================================================================
@@ -3528,17 +3528,18 @@ The rows were measured on these RTL versions:
   counts ``count_r`` of fth_pe_ptr, 93 stage LLR chunk flops of
   fth_pe_llr_mem and 32 the write data of the bit-memory macros, and 401 of
   them start at ``u_path/anc_r``, the ancestor register of fth_path. The
-  engine before those two changes (commit 65f6586) gave 763,818 cells,
+  engine before those two changes gave 763,818 cells,
   0.150 ns and 504 endpoints under 0.3 ns on the same path group, so the
   changes cost no timing.
 - fth_pbch on the current RTL. It is a unit of PBCH combining that fth_top
   does not instantiate, synthesized alone and not laid out yet.
-- fth_top on the snapshot of the first item, joined with the engine of that
-  snapshot. The row counts the joined netlist, four engines included. That engine has none of the timing registers F, G and H below,
-  and that fth_llr predates the sub-banks, so the row counts 8 bank macros
-  and 6 register files where fth_llr now has 16 and 3. Its timing step was
-  run again by hand on the same joined netlist (``make run`` of the flow
-  with the report script of ``syn/synth.sh``), in 3 minutes of the 24.
+- fth_top on the current RTL with four engines, joined with the fth_pe
+  netlist of the row above. The row counts the joined netlist, four engines
+  included. Every one of its 1,976 endpoints under 0.3 ns lies inside an
+  engine, the 494 of the fth_pe row in each of the four. The run time
+  covers the shell synthesis beside the fth_pe run, the join and the timing
+  step, and includes about 11 minutes in which the run was held before its
+  join to leave memory to another job.
 - fth_top_e1 on the RTL with timing register H and the registered APB read,
   before the entry reset of the engine's queues. The shell synthesis took
   51 min 36 s beside the engine run, and the timing step, run on its own
@@ -3546,10 +3547,6 @@ The rows were measured on these RTL versions:
   for the gate-level tests was made without the timing step (``make synth
   DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s), so it gives no figures.
 
-fth_top with four engines has not been synthesized on the current RTL. Its
-join and timing steps need 7 to 12 GB, and each of its three attempts was
-stopped to leave memory to layout runs and the gate-level tests, the last
-during its shell synthesis. We list it as a miss. fth_top_e1 stands for it.
 
 The flow lists only the worst path of each endpoint, so an engine endpoint
 could hide a failing path from another unit. On an RTL snapshot before the

@@ -94,9 +94,8 @@ make target                    CI     last result
 ``make formal-srch-faults``    no     every planted fault caught but F1, which
                                       the take proof shows equivalent
 ``make synth``                 no     every unit meets 384 MHz at WC before
-                                      placement. fth_top with four engines has
-                                      not been run on the current engine RTL
-                                      (see Known issues)
+                                      placement, fth_top with four engines
+                                      included (+0.158 ns, 3,579,566 cells)
 ``make pnr``                   no     twelve runs pass, the others have not
                                       finished (see Known issues)
 ``make netlist-reset``         no     passed on the ``fth_top_e1`` netlist of
@@ -167,7 +166,7 @@ issue                                           data corruption or hang
 gate-level replay fails                         not known
 codeword stores of fth_enc and fth_rm           corruption under a flop upset,
                                                 no design fault
-fth_top with four engines not synthesized       neither
+engine timing margin before placement           neither
 layout unfinished                               neither
 logic without a layout run at its shipped size  neither
 fth_llr load ports in a run of their own        neither
@@ -241,20 +240,18 @@ many rows per cycle. A flop upset between the check and the transfer is not
 detected, so a particle strike in that window can send wrong coded bits with
 no error reported. No design fault of this kind is known.
 
-Synthesis of fth_top
+Engine timing margin
 ~~~~~~~~~~~~~~~~~~~~
 
-fth_top with four engines has not been synthesized since the engine's fail
-paths were restructured. Its join and timing steps need 7 to 12 GB, and each
-of its three attempts was stopped to leave memory to layout runs and the
-gate-level tests (the last during its shell synthesis). We list it as a
-miss. The one-engine top level stands for it: ``make synth
-DESIGN=fth_top_e1`` met 384 MHz before placement with 0.414 ns and no end
-under 0.3 ns, 1,196,390 cells, on the RTL before the queue entry reset of the
-engine, and the engine with that reset (``make synth DESIGN=fth_pe``) met
-with the same 0.414 ns, 742,474 cells. The engine of the current RTL meets
-with 0.158 ns, 762,611 cells (``make synth DESIGN=fth_pe``). This is a gap
-in timing sign-off, not a data fault.
+fth_top with four engines meets 384 MHz at WC before placement with
++0.158 ns and no failing endpoint (``make synth DESIGN="fth_pe fth_top"``,
+3,579,566 cells, 120 macros). Its 1,976 endpoints under 0.3 ns all lie
+inside the engines, 494 in each. Most end at the slot reference counts of
+fth_pe_ptr and start at the ancestor register of fth_path, and the rest end
+at stage LLR chunk flops and at the write data of the bit-memory macros.
+Placement adds wire delay and buffers, so these paths may need work in a
+full-chip layout. The engine's own layout runs cover its parts only
+(see Layout). This is a margin in timing sign-off, not a data fault.
 
 Layout
 ~~~~~~
@@ -274,6 +271,13 @@ and array modules and the submodules of fth_frz, fth_srch, fth_rm and
 fth_enc but its CRC attach have never finished. A run of 25,000 to 30,000
 cells needs 9 to 10 GB in detailed routing, and only one such run fits
 beside other work here (Fathom-SCL design notes, "Results" under "Layout").
+The runs that hold the engine's partial sums, its stage 7 and 8 macro path,
+its slot allocation and the AXI manager come next, in this order:
+``fth_pe_psum_s8``, ``fth_pe_psum_s7``, ``fth_pe_wide_mem``, ``fth_pe_ptr``
+and ``fth_dma``. None of them ran in the latest round of work, because the
+four-engine synthesis and the gate-level netlists held the machine's memory,
+so each still has the attempts listed above. The new unit fth_pbch (12,875
+cells before placement) has no layout run either.
 
 Some logic has no layout run at its shipped size. The load ports of fth_llr
 (60,791 cells) are laid out with a window of four words, which shortens

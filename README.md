@@ -148,9 +148,10 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
 - The codeword stores of fth_enc and fth_rm have one parity bit per row or
   beat, so a flop upset after the check can send wrong coded bits with no
   error reported. A data fault under an upset, with no design fault known.
-- fth_top with four engines has not been synthesized on the current engine
-  RTL, and we list it as a miss. The one-engine `fth_top_e1` met 384 MHz
-  with 0.414 ns on earlier RTL (`make synth`). Neither fault nor hang.
+- fth_top with four engines meets 384 MHz before placement with only
+  +0.158 ns, and 1,976 endpoints inside the engines have less than 0.3 ns
+  (`make synth DESIGN="fth_pe fth_top"`). A timing margin, neither fault nor
+  hang.
 - Layout is unfinished (`make pnr`). Twelve runs pass, the leaf sort and
   fth_crc_buf are misses after two attempts each, and some logic has no
   finished run at its shipped size. Neither fault nor hang.
