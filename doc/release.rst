@@ -99,12 +99,12 @@ make target                    CI     last result
 ``make pnr``                   no     twelve runs pass, the others have not
                                       finished (see Known issues)
 ``make netlist-reset``         no     passed on the ``fth_top_e1`` netlist of
-                                      the RTL before the two X changes, not yet
-                                      run on the netlist of the current RTL
+                                      the RTL before the two X changes, not run
+                                      on the netlist of the current RTL
 ``make netlist-test``          no     FAILED on the ``fth_top_e1`` netlist of
-                                      the RTL before the two X changes, not yet
-                                      run on the netlist of the current RTL
-                                      (see Known issues)
+                                      the current RTL and on that of the RTL
+                                      before the two X changes (see Known
+                                      issues)
 ``make netlist-rtl``           no     passed on the RTL before the engine's head
                                       registers and the registered APB read
 ``make netlist-random``        no     not run to a result. The flat fth_top
@@ -208,8 +208,15 @@ lane's data unless the head word is live. ``make test-engine`` and ``make
 test-crc`` pass after the change (Fathom-SCL verification, "Gate-level
 tests").
 
-A netlist of the current RTL is made (``make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0``), and neither gate-level test has been run on it yet.
+The replay on the netlist of the current RTL (``make synth
+DESIGN=fth_top_e1 SYNTH_TIMING=0``) fails earlier and elsewhere. AWVALID is
+X from cycle 2,204, WVALID from 2,205 and CB TVALID from 2,209, while the
+coded-bit frame of the encode job is formed, with 5,087 mismatches in 3,889
+compared cycles (995 s in Icarus). The earlier netlists of the same encoder
+RTL were known at those cycles, so the X reaches the encode path by a route
+that depends on how this synthesis mapped it. It has not been traced, and
+``make netlist-reset`` has not been run on this netlist. This was the first
+attempt at the replay with the two X changes.
 
 Whether the failure can corrupt a result or hang the block is not known.
 What is known:
@@ -228,8 +235,9 @@ What is known:
 - In the trace the X enters as the parity check of CRC entries that were
   never written. In the RTL a parity error there ends the hypothesis as
   HYP_MEM_ERROR, which is reported as an error and never as a detection.
-- The replay cannot show what the netlist does after cycle 2,527, because
-  AWVALID stays X, so a stall of the record writer is not ruled out.
+- The replay cannot show what the netlist does after the first X reaches
+  AWVALID, because it stays X, so a stall of the record writer is not ruled
+  out.
 
 Codeword stores
 ~~~~~~~~~~~~~~~

@@ -1544,8 +1544,8 @@ Results
 The last replayed netlist was made from the RTL with the entries of the
 program word queue cleared at reset, before the two X changes of "Tracing
 the X" (``make synth DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0``). The netlist of the current RTL is made (``make synth
-DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s) and has not been replayed.
+SYNTH_TIMING=0``). The netlist of the current RTL (``make synth
+DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s) has been replayed once.
 
 ======================  ====================  ==================================
 target                  design                result
@@ -1565,14 +1565,25 @@ target                  design                result
                                               checked, SCRUB_BUSY 0 at cycle
                                               2,053 after release, 1,435 s,
                                               12 GB peak in the compile
-``make netlist-test``   netlist of the        not run yet
-                        current RTL
-``make netlist-reset``  netlist of the        not run yet
+``make netlist-test``   netlist of the        FAILED: AWVALID X from cycle
+                        current RTL           2,204, WVALID from 2,205, CB
+                                              TVALID from 2,209, where the RTL
+                                              has 0. 5,087 mismatches in 3,889
+                                              compared cycles, 995 s in Icarus
+``make netlist-reset``  netlist of the        not run
                         current RTL
 ======================  ====================  ==================================
 
-Every compared output of the failing replay equals the RTL's up to cycle
-2,526, including the coded-bit frame (CB TVALID in cycles 2,214 to 2,223 of
+On the netlist of the current RTL the first X reaches AWVALID at cycle
+2,204, while the coded-bit frame of the encode job is formed, the same
+cycle and outputs as on the first netlist of the table in "Tracing the X",
+whose X came from the row banks of fth_enc_xform before they were reset.
+The encoder RTL has not changed since the netlists that were known there,
+so this synthesis maps some part of the encode path so that an X of power-up
+survives. It has not been traced.
+
+On the netlist before the two X changes, every compared output of the
+failing replay equals the RTL's up to cycle 2,526, including the coded-bit frame (CB TVALID in cycles 2,214 to 2,223 of
 the RTL) and the AXI write that follows it (AWVALID at 2,228). AWVALID goes
 X during the decode of the search batch, 320 cycles before the RTL writes
 its first record (2,847).

@@ -122,14 +122,14 @@ runs that have not finished.
 ### Gate-level tests
 
 The gate-level tests run the netlist of `fth_top_e1` (fth_top with one
-engine). The results below are from the netlist of the RTL before the two X
-changes of fth_crc_buf and fth_pe_prog. A netlist of the current RTL is made
-(`make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`) but has not been replayed.
+engine). The netlist of the current RTL (`make synth DESIGN=fth_top_e1
+SYNTH_TIMING=0`) has been replayed once. The other results are from the
+netlist of the RTL before the two X changes of fth_crc_buf and fth_pe_prog.
 
 | target | last result |
 |---|---|
-| `make netlist-reset` | passed on the netlist before the two X changes, every control output known in 3,072 cycles |
-| `make netlist-test` | FAILED on the netlist before the two X changes, AWVALID X from cycle 2,527 and WVALID from 2,528 where the RTL has 0 |
+| `make netlist-reset` | passed on the netlist before the two X changes, every control output known in 3,072 cycles, not run on the netlist of the current RTL |
+| `make netlist-test` | FAILED on the netlist of the current RTL, AWVALID X from cycle 2,204, WVALID from 2,205 and CB TVALID from 2,209 where the RTL has 0, during the encode job, not traced. FAILED on the netlist before the two X changes, AWVALID X from cycle 2,527 |
 | `make netlist-rtl` | passed on the RTL before the engine's head registers and the registered APB read |
 | `make netlist-random` | not run to a result, because Verilator did not finish building the flat fth_top shell in 62 minutes, so no seed ran |
 | `make netlist-cells` | passed on the fth_crc_buf netlist, 4 seeds |
@@ -141,10 +141,10 @@ The effect of the gate-level replay failure is not known, and the encoder's
 codeword stores do not detect a flop upset. The detail of every issue is in
 the release notes (Fathom-SCL release 1.0, "Known issues").
 
-- `make netlist-test` fails on the netlist before the two X changes, and we
-  list it as a miss. An audit of the RTL finds the X passing only by
-  gate-level pessimism, at the CRC buffer entries and CRC entry port that
-  the RTL now resets and gates. Effect not known until the new netlist runs.
+- `make netlist-test` fails, and we list it as a miss. On the netlist
+  before the two X changes the X came from the CRC buffer, which the RTL now
+  resets and gates. On the netlist of the current RTL it appears earlier, in
+  the encode job (cycle 2,204), and has not been traced. Effect not known.
 - The codeword stores of fth_enc and fth_rm have one parity bit per row or
   beat, so a flop upset after the check can send wrong coded bits with no
   error reported. A data fault under an upset, with no design fault known.
