@@ -1575,9 +1575,10 @@ target                  design                result
 ======================  ====================  ==================================
 
 On the netlist of the current RTL the first X reaches AWVALID at cycle
-2,204, while the coded-bit frame of the encode job is formed, the same
-cycle and outputs as on the first netlist of the table in "Tracing the X",
-whose X came from the row banks of fth_enc_xform before they were reset.
+2,204, while the coded-bit frame of the encode job is formed. These are
+the cycles and outputs of the first netlist that was ever replayed, whose X
+came from the row banks of fth_enc_xform before they were reset (see
+"Tracing the X").
 The encoder RTL has not changed since the netlists that were known there,
 so this synthesis maps some part of the encode path so that an X of power-up
 survives. It has not been traced.
