@@ -81,13 +81,13 @@ the RTL that its row or its section of the notes names.
 =============================  =====  ============================================
 make target                    CI     last result
 =============================  =====  ============================================
-``make lint``                  yes    passed, 19 builds
-``make elab``                  yes    passed, 19 builds
-``make test-coverage``         yes    25 of 25 test targets passed
+``make lint``                  yes    passed, 20 builds
+``make elab``                  yes    passed, 20 builds
+``make test-coverage``         yes    26 of 26 test targets passed
 ``make coverage``              yes    100.0 % of lines, 99.4 % of branches, 10 of
                                       10 cover points
 ``make formal``                yes    every proof, cover and SVA run passed
-``make mutants-ci``            yes    27 killed, 1 proved equivalent (M30), 2
+``make mutants-ci``            yes    31 killed, 1 proved equivalent (M30), 2
                                       waived (M02, M24)
 ``make formal-srch-batch``     no     the four batch statuses reached within 32
                                       steps
@@ -131,14 +131,15 @@ make target               result
 ``make test-crc``         passed, 3,956 checks, after the two X changes
 ``make test-llr``         worst load 43 cycles over seeds 1 to 8 on the
                           latest-first read order
-``make test-top_main``    throughput 4,792 cycles, overlap with 7 dispatches
+``make test-top_main``    throughput 4,791 cycles, overlap with 7 dispatches
                           that meet a running hypothesis of the other batch
                           slot on seeds 1 to 3, and abort_deadline
 ``make test-top_perf``    perf_mixed 7,323 cycles, perf_latency 876,
                           perf_engine_bound 9,513, perf_supply 7.87 %
 ``make test-top_load``    perf_load_contention 882 cycles at worst
-``make test-top_ras``     ras_long_batch, worst recovery 596 cycles on seed
-                          1, 634 and 622 on seeds 2 and 3, and ras_engine_off
+``make test-top_ras``     ras_long_batch, worst recovery 551 cycles on seed
+                          1 in ``make ci``, 596, 634 and 622 on seeds 1 to 3
+                          of the plain build, and ras_engine_off
 ``make test-top_reset``   STATUS read around reset
 ``make test-csr``         test_log_full_pop
 ``make test-pbch``        61,625 checks on seed 1 and 53,426 on seed 2, 100 %
@@ -376,12 +377,11 @@ CI run time
 ~~~~~~~~~~~
 
 A CI run (``.ci/run``) is not shown to stay well inside 120 minutes on a
-two-core machine. The run before last passed in 52 minutes on eight cores
-shared with layout and simulation jobs and used 158 minutes of processor
-time, so two cores would need about 79 minutes, which is worked out and not
-measured. The last run passed in 77 minutes on eight cores with a load of 11
-to 28 beside it (Fathom-SCL verification, "Run time in CI"). This concerns
-CI only.
+two-core machine. The last run passed in 33 minutes (1,973 seconds for
+``make ci``) on eight cores. No run on two cores has been made, and earlier
+runs used 158 to 244 minutes of processor time, which would be 79 to 122
+minutes on two fully used cores, worked out and not measured (Fathom-SCL
+verification, "Run time in CI"). This concerns CI only.
 
 Verification gaps
 ~~~~~~~~~~~~~~~~~

@@ -1857,8 +1857,8 @@ exclusions was:
 ===================  ==========================
 measure              result
 ===================  ==========================
-line points hit      1,112 of 1,112 (100.0 %)
-branch points hit    1,910 of 1,922 (99.4 %)
+line points hit      1,184 of 1,184 (100.0 %)
+branch points hit    2,014 of 2,026 (99.4 %)
 cover points         10 of 10 reached
 ===================  ==========================
 
@@ -2110,40 +2110,17 @@ group. The formal part failed: the encoder's header task was stopped at its
 of proofs at once beside the builds. ``make ci`` now runs the proofs one
 task at a time and gives each task 900 seconds (``make formal`` keeps 300).
 
-The last whole run, on today's RTL in a fresh clone with an empty HOME,
-passed in 37 minutes of wall time on eight cores, with a few other builds
-beside it for part of the run (load 3 to 20). ``make ci`` itself took 2,224
-seconds: lint 1,297, elab 1,291, tests with coverage 1,765, formal 708 and
-the mutants 2,224, all started together. The run used 168 minutes of user
-and 15 of system processor time, so two cores would need about 92 minutes
-if the parts kept both busy. That figure is worked out, not measured.
-That part alone then passed on the same machine, with the search tasks at
-43, 44, 109 and 24 seconds.
-
-The next whole run, on the RTL with the engine's head registers, the
-registered APB read and ``llr_first_beat``, passed in 52 minutes (3,148
-seconds for ``make ci``) in a fresh clone with an empty HOME, on the
-eight-core machine while three layout runs, a gate-level simulation and a
-synthesis job ran beside it. The mutants part ended last, and the tests
-with coverage took 2,491 seconds. The run used 143 minutes of user and
-15 of system processor time, so two cores would need about 79 minutes if
-the parts kept both busy, which is worked out and not measured.
-``llr_first_beat`` is the last test of ``top_main``. On seed 1 it takes
-6,765 of the group's 232,423 simulated cycles (2.9 %).
-
-The latest whole run, on the RTL with the partial sums split by stage, the
-round-robin step in ``fth_pkg``, the entry reset of ``fth_pe_fifo`` and the
-new llr, frz and engine cases, passed in 77 minutes (4,590 seconds for
-``make ci``) in a fresh clone with an empty HOME. The eight-core machine ran
-two to three layout runs, the gate-level compile and replay and helper
-simulations beside it, with a load of 11 to 28 and its memory nearly full.
-The tests with coverage took 3,979 seconds (25 passed, 100.0 % of lines and
-99.4 % of branches, 10 of 10 cover points), and the mutants ended last (27
-killed, 1 proved equivalent, 2 waived). The run used 227 minutes of user
-and 17 of system processor time. That is far more than the 158 of the run
-before for about the same work, because processor time grows when eight
-cores are shared by twice as many threads, so it gives no useful two-core
-figure.
+The latest whole run, on the release RTL with the fth_pbch unit and its
+test, the new top-level cases and 34 mutant rows, passed in a fresh clone
+with an empty HOME on the eight-core machine in 1,973 seconds (33 minutes)
+for ``make ci``, with an Icarus replay beside it for its first half. lint
+took 760 seconds, elab 325, the tests with coverage 1,746 (26 passed, 0
+failed, 100.0 % of lines, 99.4 % of branches, 10 of 10 cover points),
+formal 581 and the mutants 1,973 (31 killed, M30 proved equivalent, M02 and
+M24 waived). The mutants end last. No run on two cores has been made, so the
+two-core time is not known. The processor time of earlier runs, 158 to 244
+minutes, would need 79 to 122 minutes on two fully used cores, which is
+worked out and not measured.
 
 Formal proofs
 -------------
@@ -3459,7 +3436,7 @@ Results
 ~~~~~~~
 
 In the last whole ``make ci`` run (see "Run time in CI") ``make mutants-ci``
-ran all 30 rows: 27 killed, M30 proved equivalent, and M02 and M24 waived.
+ran all 34 rows: 31 killed, M30 proved equivalent, and M02 and M24 waived.
 
 M30 runs the bank loop of ``fth_rm_cw_store`` one pass past CW_BANKS. The
 extra pass reads claim and release bits out of range and writes state out of
