@@ -322,14 +322,14 @@ notes, "Latency budget").
 
 With the older frame first, the engine-bound runs are slower, although far
 inside their 16,000 cycles: 9,513 cycles in perf_engine_bound (9,220 before,
-``make test-top_perf``) and 4,792 in throughput (4,510 before, ``make
+``make test-top_perf``) and 4,791 in throughput (4,510 before, ``make
 test-top_main``), with instruction-supply stalls at 7.87 % of frame cycles
 (3.5 % before), in the coverage build with seed 1. The younger frame now
 waits for the older one's idle cycles on the macros, and the cost has not
-been won back. The latest-first load order of fth_llr cost 1 cycle in
-throughput (4,791 before) and 29 cycles in the worst mixed batch (7,323
-cycles in perf_mixed, 7,294 before), while perf_latency (876) and the worst
-of perf_load_contention (882) did not change.
+been won back. The latest-first load order of fth_llr cost 29 cycles in the
+worst mixed batch (7,323 cycles in perf_mixed, 7,294 before) and 1 cycle in
+throughput in the plain build (4,792, 4,791 before), while perf_latency
+(876) and the worst of perf_load_contention (882) did not change.
 
 fth_llr reads the latest load first, where a load's lateness is the cycles
 since its request less the index of its oldest waiting sub-block, and the
