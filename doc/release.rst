@@ -99,8 +99,9 @@ make target                    CI     last result
 ``make pnr``                   no     twelve runs pass, the others have not
                                       finished (see Known issues)
 ``make netlist-reset``         no     passed on the ``fth_top_e1`` netlist of
-                                      the RTL before the two X changes, not run
-                                      on the netlist of the current RTL
+                                      the current RTL (3,072 cycles, SCRUB_BUSY
+                                      0 at cycle 2,053, 668 s) and on that of
+                                      the RTL before the two X changes
 ``make netlist-test``          no     FAILED on the ``fth_top_e1`` netlist of
                                       the current RTL and on that of the RTL
                                       before the two X changes (see Known
@@ -215,9 +216,10 @@ X from cycle 2,204, WVALID from 2,205 and CB TVALID from 2,209, while the
 coded-bit frame of the encode job is formed, with 5,087 mismatches in 3,889
 compared cycles (995 s in Icarus). The earlier netlists of the same encoder
 RTL were known at those cycles, so the X reaches the encode path by a route
-that depends on how this synthesis mapped it. It has not been traced, and
-``make netlist-reset`` has not been run on this netlist. This was the first
-attempt at the replay with the two X changes.
+that depends on how this synthesis mapped it. It has not been traced. ``make
+netlist-reset`` passes on this netlist, every control output known in all
+3,072 cycles checked. This was the first attempt at the replay with the two
+X changes.
 
 Whether the failure can corrupt a result or hang the block is not known.
 What is known:

@@ -1545,7 +1545,8 @@ The last replayed netlist was made from the RTL with the entries of the
 program word queue cleared at reset, before the two X changes of "Tracing
 the X" (``make synth DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1
 SYNTH_TIMING=0``). The netlist of the current RTL (``make synth
-DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s) has been replayed once.
+DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s) has been run once in each
+bench.
 
 ======================  ====================  ==================================
 target                  design                result
@@ -1570,8 +1571,10 @@ target                  design                result
                                               TVALID from 2,209, where the RTL
                                               has 0. 5,087 mismatches in 3,889
                                               compared cycles, 995 s in Icarus
-``make netlist-reset``  netlist of the        not run
-                        current RTL
+``make netlist-reset``  netlist of the        passed: every control output
+                        current RTL           known in all 3,072 cycles
+                                              checked, SCRUB_BUSY 0 at cycle
+                                              2,053 after release, 668 s
 ======================  ====================  ==================================
 
 On the netlist of the current RTL the first X reaches AWVALID at cycle

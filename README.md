@@ -123,12 +123,13 @@ runs that have not finished.
 
 The gate-level tests run the netlist of `fth_top_e1` (fth_top with one
 engine). The netlist of the current RTL (`make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0`) has been replayed once. The other results are from the
-netlist of the RTL before the two X changes of fth_crc_buf and fth_pe_prog.
+SYNTH_TIMING=0`) has been run in both Icarus benches. The other results
+are from the netlist of the RTL before the two X changes of fth_crc_buf and
+fth_pe_prog.
 
 | target | last result |
 |---|---|
-| `make netlist-reset` | passed on the netlist before the two X changes, every control output known in 3,072 cycles, not run on the netlist of the current RTL |
+| `make netlist-reset` | passed on the netlist of the current RTL, every control output known in all 3,072 cycles, SCRUB_BUSY 0 at cycle 2,053 (668 s in Icarus), and on the netlist before the two X changes |
 | `make netlist-test` | FAILED on the netlist of the current RTL, AWVALID X from cycle 2,204, WVALID from 2,205 and CB TVALID from 2,209 where the RTL has 0, during the encode job, not traced. FAILED on the netlist before the two X changes, AWVALID X from cycle 2,527 |
 | `make netlist-rtl` | passed on the RTL before the engine's head registers and the registered APB read |
 | `make netlist-random` | not run to a result, because Verilator did not finish building the flat fth_top shell in 62 minutes, so no seed ran |
