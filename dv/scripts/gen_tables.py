@@ -64,6 +64,19 @@ def array_lines(values, digits):
     return lines
 
 
+def nested_lines(rows, text):
+    # One brace group per row, the entries of each row in fenced groups.
+    lines = []
+    for index, row in enumerate(rows):
+        lines.append("      '{")
+        for start in range(0, len(row), PER_LINE):
+            group = ", ".join(text(v) for v in row[start:start + PER_LINE])
+            last = start + PER_LINE >= len(row)
+            lines.append(f"        {group}{'' if last else ','}")
+        lines.append("      }" + ("" if index == len(rows) - 1 else ","))
+    return lines
+
+
 def render(version):
     rel = reliability_sequence()
     perm = subblock_pattern()
@@ -232,13 +245,7 @@ def render_pbch(version):
         "  localparam logic [15:0] PBCH_UNIT[32][32] = '{",
         "      // verilog_format: off",
     ]
-    for i, row in enumerate(units):
-        out.append("      '{")
-        for start in range(0, len(row), PER_LINE):
-            group = ", ".join(f"16'h{v:04x}" for v in row[start:start + PER_LINE])
-            last = start + PER_LINE >= len(row)
-            out.append(f"        {group}{'' if last else ','}")
-        out.append("      }" + ("" if i == len(units) - 1 else ","))
+    out += nested_lines(units, lambda v: f"16'h{v:04x}")
     out += [
         "      // verilog_format: on",
         "  };",
@@ -268,13 +275,7 @@ def render_pbch(version):
         "  localparam logic [4:0] PBCH_SCR[3][32] = '{",
         "      // verilog_format: off",
     ]
-    for code, row in enumerate(scr):
-        out.append("      '{")
-        for start in range(0, len(row), PER_LINE):
-            group = ", ".join(f"5'd{v}" for v in row[start:start + PER_LINE])
-            last = start + PER_LINE >= len(row)
-            out.append(f"        {group}{'' if last else ','}")
-        out.append("      }" + ("" if code == len(scr) - 1 else ","))
+    out += nested_lines(scr, lambda v: f"5'd{v}")
     out += [
         "      // verilog_format: on",
         "  };",
