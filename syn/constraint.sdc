@@ -2,10 +2,13 @@
 set clk_period 2604
 
 # PORT BUDGETS
+# The negative output minimum makes every run hold its outputs for the same
+# 0.05 of the period that its neighbours' inputs assume, so the hold of a
+# path between two runs is checked on the driving side.
 set input_max_fraction 0.25
 set input_min_fraction 0.05
 set output_max_fraction 0.25
-set output_min_fraction 0.05
+set output_min_fraction -0.05
 
 create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
