@@ -1070,6 +1070,11 @@ meeting       30, three in four with a stop and a double flip that meet
 resets        8 resets in mid-job, each followed by the scrub, a stop in the
               first cycle after reset and a job in the first cycle after the
               scrub
+one-edge      40 jobs of one new burst and all 16 hypotheses, each cut by
+              a reset of one edge at one of the 40 edges after its burst
+              outcome, so the reset meets the combiner's store reads from
+              the first one on. Each reset is followed by the scrub and two
+              jobs, which the scoreboard checks as usual
 random        120 mixing all of the above, log READY at 40 %
 ============  ===============================================================
 
@@ -1080,10 +1085,14 @@ code bit ``k`` of a word in column ``c = k / 46``. A change of that
 hierarchy in fth_pbch_store or the RAM wrapper must be made in the testbench
 too.
 
-The test passes on the unit with seeds 1 and 2. Built alone with the flags
-of the coverage build, it reaches every line and branch point of fth_pbch,
-fth_pbch_combine, fth_pbch_scramble and fth_pbch_store (13, 40, 10 and 0
-line points, 42, 40, 12 and 2 branch points), so the unit needs no
+With seeds 1 and 2 the test passes up to the one-edge phase. There the
+read-latency assertions of fth_pbch and fth_pbch_store fire after each of
+the 40 reset edges, and the run stops at the first. With
+``+verilator+error+limit`` raised, the jobs after every reset and the random
+phase pass their checks. Built alone with the flags of the coverage build,
+the test without the one-edge phase reaches every line and branch point of
+fth_pbch, fth_pbch_combine, fth_pbch_scramble and fth_pbch_store (13, 40, 10
+and 0 line points, 42, 40, 12 and 2 branch points), so the unit needs no
 exclusion.
 
 Decisions

@@ -266,6 +266,8 @@ package tb_pbch_pkg;
     int job_limit;
     int reset_left;
     int scrub_left;
+    int reset_edge;  // sampled cycle whose next edge is a reset of one edge
+    int outcome_reset;  // that edge counted from the next burst outcome, 0 for none
     bit first_cycle;
     int resets;
     int valid_mismatches;
@@ -289,6 +291,7 @@ package tb_pbch_pkg;
       score = new(board, store);
       log_ready_percent = 70;
       job_limit = 3000;
+      reset_edge = -1;
     endfunction
 
     function bit quiet();
@@ -705,6 +708,8 @@ package tb_pbch_pkg;
       if (vif.burst_in_valid && job != null) begin
         job.burst_in_cycle = cycle;
         job.burst_in_code  = int'(vif.burst_in_code);
+        if (outcome_reset > 0) reset_edge = cycle + outcome_reset - 1;
+        outcome_reset = 0;
         if (vif.burst_in_code == BURST_STORED) store.model.burst_stored(job.model);
       end
       if (job != null && job.start_cycle == cycle - 1) job.valid_after_start = vif.slot_valid;
@@ -805,6 +810,10 @@ package tb_pbch_pkg;
         @(posedge vif.clk);
         sample ();
         @(negedge vif.clk);
+        if (cycle == reset_edge) begin
+          reset_edge = -1;
+          start_reset(1, SCRUB_CYCLES);
+        end
         if (reset_left > 0) begin
           if (vif.rst_n) reset();
           reset_left--;

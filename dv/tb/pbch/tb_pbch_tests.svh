@@ -194,6 +194,43 @@ class tb_pbch_tests;
     end
   endtask
 
+  // Resets of one edge at each cycle from the burst outcome into the
+  // combiner's store reads, each followed by the scrub and two jobs
+  task automatic test_one_edge_resets(int window);
+    board.scope = "one-edge";
+    for (int offset = 1; offset <= window; offset++) begin
+      tb_plan item;
+      int waited;
+      item = plan($sformatf("one-edge reset %0d", offset));
+      item.force_new = 1'b1;
+      item.max_old = 0;
+      item.hyp_style = 1;
+      env.outcome_reset = offset;
+      env.plans.push_back(item);
+      waited = 0;
+      while ((env.outcome_reset != 0 || env.reset_edge >= 0 || env.reset_left != 0) &&
+             waited < 4000) begin
+        @(posedge vif.clk);
+        waited++;
+      end
+      if (env.outcome_reset != 0 || env.reset_edge >= 0) begin
+        board.check(1'b0, $sformatf("one-edge reset %0d: no burst outcome", offset));
+        env.outcome_reset = 0;
+        env.reset_edge = -1;
+        wait_quiet($sformatf("one-edge reset %0d", offset), 2000);
+        continue;
+      end
+
+      for (int k = 0; k < 2; k++) begin
+        item = plan($sformatf("after one-edge reset %0d job %0d", offset, k));
+        item.gap = 0;
+        env.plans.push_back(item);
+      end
+      do @(posedge vif.clk); while (env.scrub_left != 0);
+      wait_quiet($sformatf("one-edge reset %0d", offset), 20000);
+    end
+  endtask
+
   // Every kind at once
   task automatic test_random(int count);
     board.scope = "random";
@@ -224,6 +261,7 @@ class tb_pbch_tests;
     test_store_errors(12, 3);
     test_meeting();
     test_resets(8);
+    test_one_edge_resets(40);
     test_random(120);
     env.score.summary();
   endtask
