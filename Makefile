@@ -38,11 +38,12 @@ test-model: model
 
 # Top-level test groups; the others are in dv/tb/top/*.mk
 TOP_MAIN_TESTS := selfcheck,al_levels,dci_sizes,random,overlap,illegal,decerr,late_llrs,llr_errors,abort,abort_deadline,ingest_rate,ingest_levels,throughput,llr_first_beat
+TOP_RESET_TESTS := reset,reset_one_edge
 build-top: top-build
 test-top_main: top-build
 	$(MAKE) --no-print-directory test-top TOP_TEST=$(TOP_MAIN_TESTS)
 test-top_reset: top-build
-	$(MAKE) --no-print-directory test-top TOP_TEST=reset
+	$(MAKE) --no-print-directory test-top TOP_TEST=$(TOP_RESET_TESTS)
 
 # SHIPPED BUILDS: top:file list
 BUILDS := fth_ram_sp:rtl/fth_mem.f \

@@ -121,7 +121,7 @@ make target              tests
 ``make test-top_main``   selfcheck, al_levels, dci_sizes, random, overlap, illegal,
                          decerr, late_llrs, llr_errors, abort, ingest_rate,
                          ingest_levels, throughput, llr_first_beat
-``make test-top_reset``  reset
+``make test-top_reset``  reset, reset_one_edge
 ``make test-top_perf``   perf_engine_bound, perf_mixed, perf_latency, perf_supply
 ``make test-top_load``   perf_load_contention
 ``make test-top_enc``    the encoder tests of "Encoder path"
@@ -257,6 +257,25 @@ Every group is in ``make test`` and in the coverage run of CI, on seed 1.
        scrub has ended.
      - row 5, reset
      - passes
+   * - ``reset_one_edge``
+     - Resets in which ``i_rst_n`` is low at one edge only. A bound batch of
+       three AL 8 candidates streams at full rate (E = 864 over N = 512, so
+       beats 32 to 53 of each candidate carry repeated LLRs). One reset falls
+       at each edge from the one that would take beat 31 of the middle
+       candidate to six edges past its last beat, 30 resets in all, and the
+       sweep must meet every count of taken beats from 31 to 54. Four more
+       resets fall at random moments of mixed search and encode traffic.
+       After each reset every register must read its reset value, STATUS
+       must read 0x7 until SCRUB_BUSY clears 2,048 cycles after reset, no
+       descriptor may be fetched before then, and a batch of one AL 8 and
+       one AL 1 candidate rung during the scrub must equal the model, as
+       must an encode job after each mixed reset.
+     - "Reset"
+     - fails at its second reset (edge 32), where the bank read-latency
+       assertion of fth_llr fires. With ``+verilator+error+limit`` raised,
+       the staging read-latency assertion fires after edges 33 to 54 and
+       after the first mixed reset, the bank assertion after edges 32 to
+       42, and every other check passes (129,574 cycles, plain build)
    * - ``throughput``
      - 64 hypotheses of A = 140 at AL 8 and 16 (N = 512) must finish within
        16,000 cycles of the last LLR. The latency of one such code from its
@@ -317,7 +336,9 @@ Running
 ``test-top_reset`` except ``llr_first_beat``. ``make test-srch_model`` runs the
 model self-test. The plusargs ``+BATCHES`` (random batches, 8 by default),
 ``+INGEST_MIN_PCT`` and ``+MAX_CYCLES`` adjust the random test, the ingest
-threshold and the run watchdog.
+threshold and the run watchdog. ``+ENGINES`` gives the engine count of a
+build with fewer engines, which sets the reset value of ENGINE_EN that
+``reset_one_edge`` expects.
 
 Power-up state
 ~~~~~~~~~~~~~~

@@ -142,6 +142,7 @@ module tb_top #(
         "ingest_rate",
         "ingest_levels",
         "reset",
+        "reset_one_edge",
         "throughput"
     };
     ctl.cycle = 0;

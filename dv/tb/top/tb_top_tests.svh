@@ -3,6 +3,7 @@ typedef class fth_top_enc_tests;
 typedef class fth_top_ras_tests;
 typedef class fth_top_perf_tests;
 typedef class fth_top_net_tests;
+typedef class fth_enc_job;
 
 typedef bit [AL_W-1:0] level_queue_t[$];
 
@@ -25,6 +26,7 @@ class fth_top_tests;
   int batches = 8;
   int ingest_min_percent = 95;
   int throughput_limit = 16000;
+  int engines = MAX_ENGINES;
 
   int passed;
   int failed;
@@ -38,6 +40,7 @@ class fth_top_tests;
     net_tests = new(this);
     void'($value$plusargs("BATCHES=%d", batches));
     void'($value$plusargs("INGEST_MIN_PCT=%d", ingest_min_percent));
+    void'($value$plusargs("ENGINES=%d", engines));
   endfunction
 
   function void check(bit ok, string what);
@@ -76,6 +79,7 @@ class fth_top_tests;
       "ingest_rate": t_ingest_rate();
       "ingest_levels": t_ingest_levels();
       "reset": t_reset();
+      "reset_one_edge": t_reset_one_edge();
       "throughput": t_throughput();
       default: begin
         bit found;
@@ -1490,6 +1494,223 @@ class fth_top_tests;
                                          odd_status));
     check(status_value == 32'h6, $sformatf("STATUS read as %h after a quiet scrub, expected 6",
                                            status_value));
+  endtask
+
+  // RESETS OF ONE EDGE
+  // Every register with its reset value. STATUS is live and reads 0x7 until
+  // the scrub ends.
+  task check_reset_values(string what);
+    bit [11:0] addrs[$];
+    bit [31:0] values[$];
+    bit [31:0] value;
+    string wrong;
+    addrs = '{12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020};
+    values = '{
+        ID_VALUE,
+        32'h0001_0000,
+        0,
+        0,
+        32'h7,
+        32'((1 << engines) - 1),
+        0,
+        32'h0010_0004,
+        32'h0004_0100
+    };
+
+    // Ring registers
+    for (int ring = 0; ring < 4; ring++) begin
+      int last;
+      last = (ring == 0) ? 5 : 4;  // the search descriptor ring adds SRCH_SEQ
+      for (int i = 0; i <= last; i++) begin
+        addrs.push_back(12'('h040 + 'h20 * ring + 4 * i));
+        values.push_back(0);
+      end
+    end
+
+    // Thresholds and interrupt
+    for (int al = 0; al < NUM_AL; al++) begin
+      addrs.push_back(REG_THR_AL1 + 12'(4 * al));
+      values.push_back(32'hFFF);
+    end
+    addrs = {addrs, 12'h0E0, 12'h0E4, 12'h0E8, 12'h0EC};
+    values = {values, 32'h0, 32'h0, 32'h1, 32'h0};
+
+    // Counters and error log
+    for (int offset = 'h100; offset <= 'h158; offset += 4) begin
+      addrs.push_back(12'(offset));
+      values.push_back(0);
+    end
+
+    wrong = "";
+    foreach (addrs[i]) begin
+      env.apb.read(addrs[i], value);
+      if (value != values[i]) wrong = {wrong, $sformatf(" %h:%h/%h", addrs[i], value, values[i])};
+    end
+    check(wrong == "", $sformatf("%0s: registers after reset (offset:read/expected)%0s", what,
+                                 wrong));
+  endtask
+
+  // Drops i_rst_n for the next edge alone. The caller has kept the APB port
+  // and the host threads quiet.
+  task pulse_reset(output longint release_cycle);
+    env.ctl.rst_n <= 1'b0;
+    env.host.running = 1'b0;
+    @(posedge env.ctl.clk);
+    env.llr.flush();
+    env.sb.reset();
+    env.host.reset_state();
+    env.mem.first_read_cycle = -1;
+    env.ctl.rst_n <= 1'b1;
+    release_cycle = env.ctl.cycle;
+  endtask
+
+  // Reset values, then rings and a batch rung during the scrub, then
+  // SCRUB_BUSY until it clears. The batch must equal the model.
+  task recover(string what, longint release_cycle, bit with_encode);
+    localparam int SCRUB_CYCLES = 2048;
+    fth_job job;
+    fth_enc_job encode_job;
+    bit [31:0] value;
+    longint last_busy;
+    longint first_clear;
+    bit [31:0] odd_status;
+
+    check_reset_values(what);
+    env.host.start();
+    if (with_encode) enc_tests.enc.start();
+    env.submit(level_batch('{AL_8, AL_1}), job);
+    if (with_encode) enc_tests.submit_random(encode_job);
+
+    last_busy = -1;
+    first_clear = -1;
+    odd_status = 32'h7;
+    while (first_clear < 0 && env.ctl.cycle < release_cycle + 4 * SCRUB_CYCLES) begin
+      longint at;
+      at = env.ctl.cycle;
+      env.apb.read(REG_STATUS, value);
+      if (!value[0]) first_clear = at;
+      else last_busy = at;
+      if (value[0] && value != 32'h7) odd_status = value;
+    end
+    check(odd_status == 32'h7, $sformatf("%0s: STATUS read as %h during the scrub, expected 7",
+                                         what, odd_status));
+    check(last_busy >= 0 && first_clear > 0 && last_busy - release_cycle < SCRUB_CYCLES + 2 &&
+              first_clear - release_cycle >= SCRUB_CYCLES - 2, $sformatf(
+          "%0s: SCRUB_BUSY last read 1 at cycle %0d and first read 0 at %0d after reset, scrub lasts %0d",
+          what, last_busy - release_cycle, first_clear - release_cycle, SCRUB_CYCLES));
+    check(
+        env.mem.first_read_cycle < 0 || env.mem.first_read_cycle > last_busy, $sformatf(
+        "%0s: descriptor fetched at cycle %0d, during the scrub", what,
+        env.mem.first_read_cycle - release_cycle));
+
+    env.wait_done(timeout_for(2), what);
+    check(job.done && job.status[13:10] == JOB_OK, $sformatf("%0s: batch after reset not OK", what));
+    if (job.done) check_sent(job);
+    if (with_encode) begin
+      enc_tests.end_test(enc_tests.timeout_for(1, encode_job.e), what);
+      check(encode_job.done && encode_job.status[13:10] == JOB_OK && encode_job.frame != null,
+            $sformatf("%0s: %0s after reset not OK with a frame", what, encode_job.describe()));
+    end
+  endtask
+
+  // Waits for the edge at which the port takes the first beat of a candidate
+  task wait_first_beat(int seq, int cand, output bit found);
+    longint limit;
+    limit = env.ctl.cycle + 20000;
+    found = 1'b0;
+    while (!found && env.ctl.cycle < limit) begin
+      @(posedge env.ctl.clk);
+      found = env.llr.vif.tvalid && env.llr.vif.tready &&
+          env.llr.vif.tuser == {16'(seq), 6'(cand)};
+    end
+  endtask
+
+  function int beats_taken(int from, int cand);
+    int count;
+    count = 0;
+    for (int i = from; i < env.llr.accepted.size(); i++) begin
+      if (fth_srch_ingest::user_cand(env.llr.accepted[i]) == cand) count++;
+    end
+    return count;
+  endfunction
+
+  task t_reset_one_edge();
+    localparam int CAND_BEATS = 54;  // AL 8, E = 864
+    localparam int FIRST_REPEAT = 32;  // first beat past N = 512
+    localparam int SWEPT = 1;  // candidate whose beats the reset walks over
+    localparam int PAST_END = 6;  // edges swept after its last beat
+    fth_rng rng;
+    bit hit[int];
+    longint release_cycle;
+    rng = new(env.seed, 310);
+    env.llr.stall_percent = 0;
+    env.apb.idle_percent = 0;
+    env.begin_test();
+
+    // The middle one of three AL 8 candidates at full rate. Its repeated
+    // LLRs are summed in the staging accumulator.
+    for (int edge_at = FIRST_REPEAT - 1; edge_at <= CAND_BEATS + PAST_END; edge_at++) begin
+      fth_job job;
+      fth_stream_beat_t beats[$];
+      bit found;
+      int taken;
+      int first_beat;
+      string what;
+      what = $sformatf("reset_one_edge: edge %0d", edge_at);
+      env.host.submit(level_batch('{AL_8, AL_8, AL_8}), job);
+      wait_accepted(1, what);
+      first_beat = env.llr.accepted.size();
+      env.traffic.stream(job.plan, job.batch.seq, beats);
+      env.llr.push(beats);
+      wait_first_beat(job.batch.seq, SWEPT, found);
+      check(found, $sformatf("%0s: candidate %0d never reached the port", what, SWEPT));
+      repeat (edge_at - 1) @(posedge env.ctl.clk);
+      pulse_reset(release_cycle);
+      taken = beats_taken(first_beat, SWEPT);
+      hit[taken] = 1'b1;
+      $display("tb_top: reset_one_edge: reset at edge %0d, %0d beats of candidate %0d taken",
+               edge_at, taken, SWEPT);
+      recover(what, release_cycle, 1'b0);
+    end
+    for (int beat = FIRST_REPEAT - 1; beat <= CAND_BEATS; beat++) begin
+      check(hit.exists(beat), $sformatf(
+            "reset_one_edge: no reset met candidate %0d with %0d beats taken", SWEPT, beat));
+    end
+
+    // Random moments of mixed search and encode traffic
+    env.llr.stall_percent = 20;
+    enc_tests.enc.clear_counts();
+    enc_tests.enc.start();
+    for (int round = 0; round < 4; round++) begin
+      string what;
+      int quiet;
+      what = $sformatf("reset_one_edge: mixed round %0d", round);
+      for (int i = 0; i < 2; i++) begin
+        fth_job job;
+        env.submit(env.traffic.random_batch(rng.range(1, 16), MAX_SIZES, MAX_RNTIS, 50, 0.3), job);
+      end
+      for (int i = 0; i < 3; i++) begin
+        fth_enc_job job;
+        enc_tests.submit_random(job);
+      end
+      repeat (rng.range(0, 2500)) @(posedge env.ctl.clk);
+
+      // Host threads stop ringing and acknowledging before the reset
+      env.host.running = 1'b0;
+      enc_tests.enc.running = 1'b0;
+      quiet = 0;
+      while (quiet < 4) begin
+        @(posedge env.ctl.clk);
+        quiet = env.apb.locked ? 0 : quiet + 1;
+      end
+      $display("tb_top: %0s: reset at cycle %0d with %0d batches and %0d encode jobs open", what,
+               env.ctl.cycle, env.sb.open_jobs(), enc_tests.enc.open.size());
+      pulse_reset(release_cycle);
+      recover(what, release_cycle, 1'b1);
+    end
+    test_failures += enc_tests.enc.failures;
+    enc_tests.restore_defaults();
+    env.apb.idle_percent = 30;
   endtask
 
   // THROUGHPUT AND LATENCY
