@@ -186,7 +186,9 @@ whose setup phase is sampled at the first edge with ``i_rst_n`` high
 completes at the next edge. An access whose setup phase falls in reset, or
 whose access phase is held by it, completes in the first cycle after reset.
 A read made this way returns the reset value of its register, except that
-STATUS and ENGINE_STATE show their live state.
+STATUS and ENGINE_STATE show their live state in the last cycle of reset, so
+a STATUS read across a one-edge reset returns the state before that edge
+with ENC_IDLE 0 (0x2 on an idle block after its scrub).
 
 The block then scrubs every SECDED memory, writing zero data with valid
 check bits to every word, and STATUS.SCRUB_BUSY reads 1 for exactly 2,048
@@ -322,7 +324,10 @@ below 2 acts as 2.
 
 SRCH_IDLE reads 1 while the search unit holds no batch: both batch slots are
 free, no descriptor is being checked or waits for a slot, and no status waits
-to be handed to the status writer. ENC_IDLE reads 1 while neither the encoder
+to be handed to the status writer. STATUS 5:4 counts the batch slots held. A
+batch holds its slot after its status is written until its LLR ingest has
+ended and no engine load or program compile of it is left, which after
+SRCH_ABORT or a deadline can be a few hundred cycles. ENC_IDLE reads 1 while neither the encoder
 nor the rate matcher holds a job. Neither bit covers the AXI manager, so both
 can read 1 while a descriptor, candidate table or payload read is in flight,
 or while a status is being written to its ring. STATUS reads 0x7 from the
@@ -753,7 +758,10 @@ AXI error, the failed work's error is posted: the job's status for a failed
 job, and the hypothesis's record, an error log entry and the interrupt for a
 failed hypothesis, whose batch runs on. For a status that must wait for
 space in a full status ring, or behind a held failed status, the 2,000
-cycles run from the first cycle with space and no held status. The next job
+cycles run from the first cycle with space and no held status. For an encode
+status that waits for a frame on the coded-bit stream, its own or that of
+the job before it, the 2,000 cycles run from the acceptance of that frame's
+last beat. The next job
 and hypothesis are correct without a reset.
 
 - An AXI error on a descriptor, candidate table or payload read fails that
