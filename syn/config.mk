@@ -193,3 +193,9 @@ export CORE_UTILIZATION = $(or $($(DESIGN)_UTILIZATION),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = $(or $($(DESIGN)_DENSITY_ADDON),0.20)
+
+# TIMING REPAIR
+# Hold is repaired to 20 ps past zero, because the repair after global
+# routing works on estimated wires and a port path fixed to exactly zero
+# there can end a few picoseconds short after detailed routing.
+export HOLD_SLACK_MARGIN = 20
