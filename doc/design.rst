@@ -3712,6 +3712,8 @@ placement density  the flow's lower bound plus 0.20
 routing layers     M2 to M7, the platform default
 corners            WC (SS Liberty) and BC (FF Liberty), read by every step
                    and by every timing repair
+hold repair        to 20 ps past zero (``HOLD_SLACK_MARGIN``), because the
+                   repair after global routing sees estimated wires only
 extraction         OpenRCX with the platform rules, the one SPEF annotated
                    to both corners
 =================  =========================================================
@@ -4035,10 +4037,14 @@ We timed the parts of the last two by hand on the netlists of these runs,
 outside ``make synth``, as the worst path from or to the named ports at WC.
 The load part is from the full window of eight words.
 
-Hold across a boundary is covered when the driving part takes at least 0.05
-of the period (130 ps) from the clock edge, the minimum input delay that the
-receiving run assumes. A run does not check this at its outputs, because its
-minimum output delay asks less.
+Hold across a boundary is checked on the driving side. Every run assumes
+that its inputs change no earlier than 0.05 of the period (130 ps) after the
+clock edge, and its minimum output delay of -0.05 of the period makes it
+show that its outputs change no earlier than that, so the two runs of a
+boundary together cover its hold. A flop that drives a port directly changes
+its output about 35 to 50 ps after its clock at BC, so the layout adds hold
+buffers on such ports. Skew between the clock pins of two units belongs to
+the clock tree of the whole block, which no run builds.
 
 Results
 ~~~~~~~
