@@ -289,8 +289,9 @@ module fth_llr
     assert property ((sub_we[b] & load_rd_valid[b]) == '0)
     else $error("fth_llr: bank %0d sub-bank read and written together", b);
 
+    // A reset of one edge cancels the read asked for in its own cycle.
     a_read_latency :
-    assert property (sub_rvalid[b] == $past(load_rd_valid[b]))
+    assert property (sub_rvalid[b] == $past(i_rst_n ? load_rd_valid[b] : '0))
     else $error("fth_llr: bank %0d read latency is not one cycle", b);
 
     a_release_idle :

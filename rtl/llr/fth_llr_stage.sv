@@ -186,8 +186,9 @@ module fth_llr_stage
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
   endclocking
+  // A reset of one edge cancels the read asked for in its own cycle.
   default disable iff (!i_rst_n); a_read_latency :
-  assert property (ram_rvalid == $past(ram_re))
+  assert property (ram_rvalid == $past(i_rst_n && ram_re))
   else $error("fth_llr_stage: read latency is not one cycle");
 
   a_no_read_write_same_word :

@@ -398,8 +398,9 @@ module fth_pbch
   assert property (rd_valid != '0 |-> (rd_valid & ~slot_valid_r) == '0)
   else $error("fth_pbch: combiner reads a slot that is not valid");
 
+  // A reset of one edge cancels the read asked for in its own cycle.
   a_read_latency :
-  assert property (rd_done == $past(rd_valid))
+  assert property (rd_done == $past(i_rst_n ? rd_valid : '0))
   else $error("fth_pbch: store read latency is not one cycle");
 `endif
 

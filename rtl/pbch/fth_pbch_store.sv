@@ -60,8 +60,9 @@ module fth_pbch_store
   assert property ($onehot0(write))
   else $error("fth_pbch_store: two slots written in one cycle");
 
+  // A reset of one edge cancels the read asked for in its own cycle.
   a_read_latency :
-  assert property (o_rd_valid == $past(i_rd_valid))
+  assert property (o_rd_valid == $past(i_rst_n ? i_rd_valid : '0))
   else $error("fth_pbch_store: read latency is not one cycle");
 `endif
 
