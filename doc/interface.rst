@@ -747,6 +747,12 @@ Requests that meet
 - An abort or deadline that meets a completing frame: the result stands if it
   reached the search unit first, and otherwise the hypothesis is HYP_ABORTED.
   Each hypothesis gets exactly one record either way.
+- A watchdog expiry that meets a completing frame: a frame expires when its
+  limit is reached while its engine offers no result of it to the search
+  unit, so a frame whose result waits to be taken does not expire. A result
+  first offered in the cycle after the expiry is withheld, and the frame
+  fails with the whole of a watchdog expiry. Either way the frame has one
+  outcome, its result with no count and no restart, or the expiry.
 - A search and an encode job complete in either order. Their rings are
   independent.
 
