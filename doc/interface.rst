@@ -323,17 +323,18 @@ dispatch, at least twice the worst legal decode at the reset values. A limit
 below 2 acts as 2.
 
 SRCH_IDLE reads 1 while the search unit holds no batch: both batch slots are
-free, no descriptor is being checked or waits for a slot, and no status waits
-to be handed to the status writer. STATUS 5:4 counts the batch slots held. A
-batch holds its slot after its status is written until its LLR ingest has
-ended and no engine load or program compile of it is left, which after
-SRCH_ABORT or a deadline can be a few hundred cycles. ENC_IDLE reads 1 while neither the encoder
-nor the rate matcher holds a job. Neither bit covers the AXI manager, so both
-can read 1 while a descriptor, candidate table or payload read is in flight,
-or while a status is being written to its ring. STATUS reads 0x7 from the
-first cycle after reset until the scrub ends, because no job starts before
-then. ENC_IDLE is held at 0 while ``i_rst_n`` is low, so a STATUS read whose
-setup phase falls in a reset of two or more edges returns 0x3.
+free, no descriptor is being checked or waits for a slot, and no status
+waits to be handed to the status writer. STATUS 5:4 counts the batch slots
+held. A batch holds its slot after its status is written until its LLR
+ingest has ended and no engine load or program compile of it is left, which
+after SRCH_ABORT or a deadline can be a few hundred cycles. ENC_IDLE reads 1
+while neither the encoder nor the rate matcher holds a job. Neither bit
+covers the AXI manager, so both can read 1 while a descriptor, candidate
+table or payload read is in flight, or while a status is being written to
+its ring. STATUS reads 0x7 from the first cycle after reset until the scrub
+ends, because no job starts before then. ENC_IDLE is held at 0 while
+``i_rst_n`` is low, so a STATUS read whose setup phase falls in a reset of
+two or more edges returns 0x3.
 
 An engine shows busy in ENGINE_STATE while either of its two frames holds a
 hypothesis. Clearing an ENGINE_EN bit stops dispatches to that engine from
