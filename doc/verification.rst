@@ -271,11 +271,8 @@ Every group is in ``make test`` and in the coverage run of CI, on seed 1.
        one AL 1 candidate rung during the scrub must equal the model, as
        must an encode job after each mixed reset.
      - "Reset"
-     - fails at its second reset (edge 32), where the bank read-latency
-       assertion of fth_llr fires. With ``+verilator+error+limit`` raised,
-       the staging read-latency assertion fires after edges 33 to 54 and
-       after the first mixed reset, the bank assertion after edges 32 to
-       42, and every other check passes (129,574 cycles, plain build)
+     - passes, every count from 31 to 54 met, 129,703 cycles (plain
+       build)
    * - ``throughput``
      - 64 hypotheses of A = 140 at AL 8 and 16 (N = 512) must finish within
        16,000 cycles of the last LLR. The latency of one such code from its
