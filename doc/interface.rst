@@ -685,9 +685,10 @@ An encode job is accepted when the encoder takes it from the fetcher, which is
 after its descriptor has been consumed, and the status cycle count runs from
 that cycle. Frames leave in job order. The next job's fetch and encode overlap
 the current frame's output. A job's status is offered for posting after its
-last beat is accepted, or, for a job without a frame, after the status of the
-job before it. The status cycle count ends in the cycle of that offer, so a
-wait for status ring space is not counted.
+last beat is accepted, or, for a job without a frame, after the offer of the
+status of the job before it. The status cycle count ends in the cycle of that
+offer, so a wait for status ring space, its own or that of an earlier status,
+is not counted.
 
 The job's code is decided by the first of these that applies:
 
