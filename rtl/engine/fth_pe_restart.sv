@@ -81,6 +81,9 @@ module fth_pe_restart
   // Everything the ports still owe is worked out from the pulse cycle
   // including its own handshakes, because the datapath is reset in the cycle
   // after.
+  logic                  res_wait_r;  // on the port and not taken at the last edge
+  logic                  res_withheld;
+  logic                  res_shown;
   logic                  res_shown_held;
   logic [NUM_FRAMES-1:0] ending;
   logic [NUM_FRAMES-1:0] owes_result;
@@ -96,12 +99,23 @@ module fth_pe_restart
     end
   end
 
-  assign res_shown_held = i_dp_res_valid & ~i_res_ready;
+  // Keep a result of the named frame off the port when it first shows in the
+  // pulse cycle, so the frame fails with HYP_ENGINE_ERROR like the expiry that
+  // fth_ras has already counted. A result that was waiting must stay, and it
+  // stands.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) res_wait_r <= 1'b0;
+    else res_wait_r <= o_res_valid & ~i_res_ready;
+  end
+
+  assign res_withheld = i_restart_valid & ~res_wait_r & (i_res_frame == i_restart_frame);
+  assign res_shown = i_dp_res_valid & ~res_withheld;
+  assign res_shown_held = res_shown & ~i_res_ready;
 
   for (genvar f = 0; f < NUM_FRAMES; f++) begin : g_pulse
     logic word_end_taken;
 
-    assign ending[f] = i_dp_res_valid & i_res_ready & (i_res_frame == FRAME_W'(f));
+    assign ending[f] = res_shown & i_res_ready & (i_res_frame == FRAME_W'(f));
     assign owes_result[f] = i_busy[f] & ~ending[f] &
         ~(res_shown_held & (i_res_frame == FRAME_W'(f)));
     assign word_end_taken = i_prog_valid & i_dp_prog_ready[f] & (i_prog_frame == FRAME_W'(f)) &
@@ -241,7 +255,7 @@ module fth_pe_restart
   assign o_dp_load_valid     = i_load_valid & ~restart_busy_r;
   assign o_dp_prog_req_ready = i_prog_req_ready & ~restart_busy_r;
   assign o_dp_prog_valid     = i_prog_valid & ~restart_busy_r;
-  assign o_dp_res_ready      = i_res_ready & ~restart_busy_r;
+  assign o_dp_res_ready      = i_res_ready & ~restart_busy_r & ~res_withheld;
   assign o_dp_flush_valid    = i_flush_valid & ~restart_busy_r;
 
   always_comb begin
@@ -267,7 +281,7 @@ module fth_pe_restart
       o_prog_ready        = i_dp_prog_ready;
       o_prog_cancel_valid = i_dp_cancel_valid;
       o_prog_cancel_frame = i_dp_cancel_frame;
-      o_res_valid         = i_dp_res_valid;
+      o_res_valid         = res_shown;
       o_res               = i_dp_res;
       o_frame_busy        = i_busy;
     end
@@ -320,6 +334,11 @@ module fth_pe_restart
       o_prog_req_valid && !i_prog_req_ready |=> o_prog_req_valid && $stable(
       o_prog_req
   ));
+
+  a_named_result_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart_valid && o_res_valid && i_res_ready |-> i_res_frame != i_restart_frame || res_wait_r)
+  else $error("fth_pe: the named frame's result left in the pulse cycle");
 
   a_no_words_in_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_busy_r |-> o_prog_ready == '0);

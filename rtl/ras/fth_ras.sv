@@ -59,9 +59,9 @@ module fth_ras
 
   // WATCHDOGS
   // The limit is registered from the frame information, so it is good from
-  // the second busy cycle on. A hit is registered as well, and it counts only
-  // for a frame that stays busy into the pulse cycle, so the pulse always
-  // names a busy frame.
+  // the second busy cycle on. A hit is registered too, and it skips a frame
+  // whose result is taken in the hit cycle. fth_pe holds back a result of the
+  // named frame that first shows in the pulse cycle, so that frame fails.
   logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0][LIMIT_W-1:0] elapsed_r;
   logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0][LIMIT_W-1:0] limit_r;
   logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0]              fired_r;
