@@ -2035,7 +2035,9 @@ ports, counting the handshakes of that cycle:
   other busy frame a result with ``requeue`` set and HYP_ABORTED, both with the
   slot, hypothesis and K of their dispatch and a zero payload. A result that
   is on the port and not taken in the pulse cycle stands instead and is shown
-  again until taken.
+  again until taken. A result of the named frame that first shows in the
+  pulse cycle is kept off the port (``o_res_valid`` and the datapath's ready
+  are low), so that frame owes HYP_ENGINE_ERROR like any other named frame.
 - A program request not yet granted, shown or not. It is shown, a request
   already on the port keeps its frame, and once granted its stream is
   cancelled in the next cycle.
@@ -2083,8 +2085,8 @@ restart.
 With seeds 1, 2 and 3 each run makes 32 restarts and passes every check. The
 first cycle with ``o_restart_busy`` low comes 35 to 63 cycles after the pulse
 (35 when nothing but the scrub is owed). The restart unit adds no register to
-the datapath and only a multiplexer to the ports, so it costs no cycle of
-decode latency.
+the datapath, and only a multiplexer and the gate that holds back a named
+frame's result to the ports, so it costs no cycle of decode latency.
 
 Latency budget
 --------------
@@ -2997,9 +2999,12 @@ N = 512. The limit is registered from the frame information, so a limit below
 2 acts as 2. If the frame is still busy in cycle ``B + max(L, 2)``, that cycle
 carries the restart pulse naming the frame, one watchdog event and one restart
 event, unless the engine is restarting already. A frame whose result is taken
-in cycle ``B + max(L, 2) - 1`` or earlier gets no pulse. A result that is
-taken in the pulse cycle itself stands, because the engine keeps a result that
-is already on its port.
+in cycle ``B + max(L, 2) - 1`` or earlier gets no pulse. The engine holds
+back a result of the named frame that first shows in the pulse cycle, so the
+frame fails with HYP_ENGINE_ERROR, its watchdog log entry and the events of
+the pulse. A result that was already waiting on the port in the cycle before
+stands, although the pulse still restarts the engine and counts the expiry.
+This happens only while fth_srch still holds the engine's previous result.
 
 The pulse is registered. It only names a frame that is busy in the pulse
 cycle, because a frame whose result handshake completes in the cycle before is
