@@ -59,13 +59,13 @@ module fth_ras
 
   // WATCHDOGS
   // The limit is registered from the frame information, so it is good from
-  // the second busy cycle on. A hit is registered too, and it skips a frame
-  // whose result is taken in the hit cycle. fth_pe holds back a result of the
-  // named frame that first shows in the pulse cycle, so that frame fails.
+  // the second busy cycle on. A frame stops expiring once its result is
+  // offered, taken or not. fth_pe holds back a result of the named frame that
+  // first shows in the pulse cycle, so a pulsed frame always fails.
   logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0][LIMIT_W-1:0] elapsed_r;
   logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0][LIMIT_W-1:0] limit_r;
   logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0]              fired_r;
-  logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0]              ending;
+  logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0]              offered;
   logic [NUM_ENGINES-1:0][NUM_FRAMES-1:0]              hit;
   logic [NUM_ENGINES-1:0]                              restarting_r;
   logic [NUM_ENGINES-1:0]                              pulse_r;
@@ -78,9 +78,9 @@ module fth_ras
       logic [LIMIT_W-1:0] next_elapsed;
 
       assign next_elapsed = elapsed_r[e][f] + 1'b1;
-      assign ending[e][f] = i_res_valid[e] & i_res_ready[e] &
+      assign offered[e][f] = i_res_valid[e] &
           (i_res[e].slot == i_frame_info[e][f].slot) & (i_res[e].hyp == i_frame_info[e][f].hyp);
-      assign hit[e][f] = i_frame_busy[e][f] & ~ending[e][f] & ~fired_r[e][f] &
+      assign hit[e][f] = i_frame_busy[e][f] & ~offered[e][f] & ~fired_r[e][f] &
           (elapsed_r[e][f] != '0) & (next_elapsed >= limit_r[e][f]);
 
       always_ff @(posedge i_clk) begin
@@ -218,6 +218,10 @@ module fth_ras
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_restart_valid[e] |=> i_restart_busy[e])
     else $error("fth_ras: engine %0d did not start its restart", e);
+
+    a_hit_not_offered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit[e] & offered[e]) == '0)
+    else $error("fth_ras: engine %0d watchdog hit on a frame whose result is offered", e);
 
     a_hold_in_restart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

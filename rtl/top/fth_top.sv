@@ -744,15 +744,13 @@ module fth_top
       {o_cb_tdata, o_cb_tlast, o_cb_tuser}
   ));
 
-  // A restart pulse sees the named frame's result taken only when it was
-  // already waiting on the port.
+  // Named frame has no result on the port
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_check_restart
     a_restart_named_not_ending :
     assert property (disable iff (!i_rst_n)
-        restart_valid[e] && res_valid[e] && res_ready[e] &&
-        res[e].slot == frame_info[e][restart_frame[e]].slot &&
-        res[e].hyp == frame_info[e][restart_frame[e]].hyp |->
-        $past(res_valid[e] && !res_ready[e]));
+        restart_valid[e] && res_valid[e] |->
+        res[e].slot != frame_info[e][restart_frame[e]].slot ||
+        res[e].hyp != frame_info[e][restart_frame[e]].hyp);
   end
 `endif
 
