@@ -97,6 +97,8 @@ module tb_ras;
   int passed;
   int failed;
   int pulses_seen;
+  int engine_pulses[MAX_ENGINES];
+  fth_hyp_code_e taken_code[MAX_ENGINES][NUM_FRAMES];  // code of the last result taken
   int events_seen;
   int requeues_seen;
   int errors_seen;
@@ -162,7 +164,10 @@ module tb_ras;
             "engine %0d quarantine %0b, expected %0b", e, engine_quar[e], exp_quar[e]));
       check(engine_hold[e] == (exp_quar[e] | exp_pulse[e] | ras_restarting[e]), $sformatf(
             "engine %0d hold %0b", e, engine_hold[e]));
-      if (restart_valid[e]) pulses_seen++;
+      if (restart_valid[e]) begin
+        pulses_seen++;
+        engine_pulses[e]++;
+      end
       if (wdog_event[e]) events_seen++;
     end
   endtask
@@ -184,6 +189,7 @@ module tb_ras;
         bit good;
         f = offer_frame[e];
         taken[e][f] = 1'b1;
+        taken_code[e][f] = res[e].code;
         good = !res[e].requeue &&
             (res[e].code inside {HYP_DETECTED, HYP_CRC_FAIL, HYP_EARLY_STOP, HYP_THRESHOLD});
         if (res[e].requeue) requeues_seen++;
@@ -245,12 +251,13 @@ module tb_ras;
       end
     end
 
-    // Expected pulses of the next cycle
+    // Expected pulses of the next cycle. A frame whose result is offered in
+    // this cycle, taken or not, does not expire.
     for (int e = 0; e < MAX_ENGINES; e++) begin
       blocked = restart_valid[e] || ras_restarting[e] || restart_busy[e];
       for (int f = 0; f < NUM_FRAMES; f++) begin
-        candidate[e][f] = frame_busy[e][f] && !taken[e][f] && !fired[e][f] &&
-            cycle + 1 >= expiry_of(e, f);
+        candidate[e][f] = frame_busy[e][f] && !(res_valid[e] && offer_frame[e] == f) &&
+            !fired[e][f] && cycle + 1 >= expiry_of(e, f);
       end
       exp_pulse[e] = !blocked && (candidate[e][0] || candidate[e][1]);
       exp_frame[e] = candidate[e][0] ? 0 : 1;
@@ -285,6 +292,11 @@ module tb_ras;
             offer_frame[e] = f;
           end
         end
+
+        // fth_pe keeps the named frame's result off the port when it first
+        // shows in the pulse cycle, and the frame fails at the pulse.
+        if (offering[e] && exp_pulse[e] && offer_frame[e] == exp_frame[e]) offering[e] = 1'b0;
+
         if (offering[e]) begin
           int f;
           f           = offer_frame[e];
@@ -433,15 +445,34 @@ module tb_ras;
       wait_all_idle();
     end
 
-    // Results taken in the last cycle before the pulse, and in the pulse cycle
+    // Results first offered in the hit cycle and in the pulse cycle
     ready_percent = 100;
+    engine_pulses = '{default: 0};
     dispatch(1, 0, 6, int'(limit_of(6)) - 1);
     dispatch(2, 1, 6, int'(limit_of(6)));
     wait_all_idle();
+    check(engine_pulses[1] == 0 && taken_code[1][0] == HYP_CRC_FAIL,
+          "result offered in the hit cycle did not stand");
+    check(engine_pulses[2] == 1 && taken_code[2][1] == HYP_ENGINE_ERROR,
+          "result first shown in the pulse cycle did not fail its frame");
     ready_percent = 70;
 
+    // Results offered and held across the limit
+    for (int f = 0; f < NUM_FRAMES; f++) begin
+      engine_pulses   = '{default: 0};
+      hold_results[0] = 1'b1;
+      dispatch(0, f, 6, (f == 0) ? int'(limit_of(6)) - 1 : int'(limit_of(6)) / 2);
+      ticks(3 * int'(limit_of(6)));
+      check(frame_busy[0][f] && res_valid[0] && engine_pulses[0] == 0, $sformatf(
+            "engine 0 frame %0d expired while its result was offered", f));
+      hold_results[0] = 1'b0;
+      wait_idle(0);
+      check(engine_pulses[0] == 0 && taken_code[0][f] == HYP_CRC_FAIL, $sformatf(
+            "engine 0 frame %0d result held across the limit did not stand", f));
+    end
+
     // Tiny limits act as two cycles
-    wdog_base = 16'd0;
+    wdog_base  = 16'd0;
     wdog_scale = 8'd0;
     dispatch(3, 0, 5, HANG);
     wait_all_idle();
@@ -469,17 +500,25 @@ module tb_ras;
     restart_limit = 8'd4;
   endtask
 
-  // The engine ends its restart while the named frame's result is still held
-  // on its port. fth_pe waits for that result, but fth_ras must not name the
-  // frame again however long it stays busy.
+  // The engine ends its restart while the named frame is still busy, with its
+  // result held on the port or waiting behind the other frame's requeue.
+  // fth_pe waits for its results, but fth_ras must not name the frame again
+  // however long it stays busy. Behind a requeue the named frame has no
+  // result offered, so only the fired flag keeps it from a second pulse.
   task automatic test_late_result();
     restart_limit = 8'd255;
-    for (int f = 0; f < NUM_FRAMES; f++) begin
+    for (int run = 0; run < 3; run++) begin
+      int f;
       int pulses;
       int window;
+      f                     = (run == 0) ? 0 : 1;
       hold_results[3]       = 1'b1;
       restart_ends_early[3] = 1'b1;
       dispatch(3, f, 5, HANG);
+      if (run == 2) begin
+        ticks(8);
+        dispatch(3, 0, 5, HANG);
+      end
       pulses = 0;
       window = 4 * int'(limit_of(5));
       while (!restart_valid[3]) tick();
@@ -489,6 +528,9 @@ module tb_ras;
       end
       check(!restart_busy[3] && frame_busy[3][f], $sformatf(
             "engine 3 frame %0d not held past the end of its restart", f));
+      if (run == 2) begin
+        check(res_valid[3] && offer_frame[3] == 0, "engine 3 requeue not ahead of the named frame");
+      end
       check(pulses == 1, $sformatf("engine 3 frame %0d named %0d times", f, pulses));
 
       hold_results[3]       = 1'b0;
@@ -624,6 +666,7 @@ module tb_ras;
   endtask
 
   task automatic test_reset_in_traffic();
+    reenable_all();
     restart_limit = 8'd0;
     wdog_base = 16'd60;
     wdog_scale = 8'd0;
@@ -653,6 +696,7 @@ module tb_ras;
     failed = 0;
     printed = 0;
     pulses_seen = 0;
+    engine_pulses = '{default: 0};
     events_seen = 0;
     requeues_seen = 0;
     errors_seen = 0;
