@@ -2038,6 +2038,8 @@ ports, counting the handshakes of that cycle:
   again until taken. A result of the named frame that first shows in the
   pulse cycle is kept off the port (``o_res_valid`` and the datapath's ready
   are low), so that frame owes HYP_ENGINE_ERROR like any other named frame.
+  In the block a result that stands is never the named frame's, because
+  fth_ras does not expire a frame whose result is offered.
 - A program request not yet granted, shown or not. It is shown, a request
   already on the port keeps its frame, and once granted its stream is
   cancelled in the next cycle.
@@ -2998,17 +3000,18 @@ from the frame's ``n_log``, so the reset values give 2,304 cycles at
 N = 512. The limit is registered from the frame information, so a limit below
 2 acts as 2. If the frame is still busy in cycle ``B + max(L, 2)``, that cycle
 carries the restart pulse naming the frame, one watchdog event and one restart
-event, unless the engine is restarting already. A frame whose result is taken
-in cycle ``B + max(L, 2) - 1`` or earlier gets no pulse. The engine holds
-back a result of the named frame that first shows in the pulse cycle, so the
-frame fails with HYP_ENGINE_ERROR, its watchdog log entry and the events of
-the pulse. A result that was already waiting on the port in the cycle before
-stands, although the pulse still restarts the engine and counts the expiry.
-This happens only while fth_srch still holds the engine's previous result.
+event, unless the engine is restarting already. A frame whose result is
+offered on the engine's result port (``i_res_valid`` with the frame's slot and
+hypothesis, taken or not) in cycle ``B + max(L, 2) - 1`` or earlier gets no
+pulse, so the watchdog runs until the engine first offers the result. The
+engine holds back a result of the named frame that first shows in the pulse
+cycle. A named frame therefore always fails with HYP_ENGINE_ERROR, its
+watchdog log entry and the events of the pulse, and a frame whose result
+stands never counts.
 
 The pulse is registered. It only names a frame that is busy in the pulse
-cycle, because a frame whose result handshake completes in the cycle before is
-left out. An engine gets at most one pulse per restart. When both frames
+cycle, because a frame whose result is offered in the cycle before is left
+out. An engine gets at most one pulse per restart. When both frames
 expire in the same cycle, frame 0 is named and frame 1 comes back as a
 requeue. No pulse comes while ``i_restart_busy`` is high or in the cycle
 after the pulse.
@@ -3066,7 +3069,9 @@ Unit test
 testbench plays four two-frame engines: busy frames with their information,
 results with random backpressure, and a restart behaviour that answers each
 pulse with HYP_ENGINE_ERROR for the named frame and a requeue for the other
-busy frame and stays restart-busy for at least 34 cycles. A reference model in
+busy frame and stays restart-busy for at least 34 cycles. Like fth_pe, it
+keeps the named frame's result off the port when it first shows in the pulse
+cycle. A reference model in
 the testbench, written from the rules above, predicts every pulse, its frame,
 the events, the quarantine and the hold cycle by cycle, and every cycle is
 compared.
@@ -3077,9 +3082,11 @@ test             checks
 scrub            SCRUB_BUSY high for exactly 2,048 cycles from the first cycle
                  after reset, and low after
 expiry           the reset values (2,304 cycles at N = 512), then every
-                 n_log from 5 to 9 on every engine and frame, a result taken
-                 in the last cycle before the pulse and one taken in the pulse
-                 cycle, and limits of 0 and 1
+                 n_log from 5 to 9 on every engine and frame, a result first
+                 offered in the cycle before the pulse (it stands, no pulse)
+                 and one first offered in the pulse cycle (pulse and
+                 HYP_ENGINE_ERROR), a result held on the port across the
+                 limit (no pulse), and limits of 0 and 1
 both_frames      both frames expiring together, and one expiring during the
                  other's restart
 quarantine       three restarts over a limit of 2, clear alone, clear and set,
@@ -3089,14 +3096,16 @@ last_engine      the last working engine never quarantined, two engines
 good_clear       GOOD_CLEAR good results clearing the count, an error outcome
                  breaking the streak, GOOD_CLEAR of 0
 late_result      an engine that ends its restart while the named frame's
-                 result is held, which must not name the frame again
+                 result is held, or waits behind the other frame's held
+                 requeue, which must not name the frame again
 random           40,000 cycles of random frames, hangs, outcomes, enables and
                  backpressure against the model
 reset            reset during a restart with a quarantined engine, then the
                  scrub again and a fresh count
 ===============  =============================================================
 
-With seeds 1 and 2 the run makes about 375 restarts and passes every check.
+With seeds 1, 2 and 3 the run makes 345 to 381 restarts and passes every
+check.
 The unit is synthesized with the other units (see "Synthesis").
 
 fth_top

@@ -1040,7 +1040,8 @@ enc           CRC, parity-check bits and codewords of every N against the model,
 rm            every UCI vector, every N and mode, the E boundaries, failed
               headers, aborts before, in and after a frame, codeword and frame
               buffer flips, reset in mid-frame, the coded-bit rate
-ras           scrub length, watchdog expiry against the register formula, both
+ras           scrub length, watchdog expiry against the register formula, a
+              result offered before the limit or held across it, both
               frames expiring, quarantine, the last working engine, re-enable,
               GOOD_CLEAR, a frame whose result is held past the end of its
               engine's restart (``late_result``), random traffic against a cycle
@@ -3454,11 +3455,14 @@ M31 stops ``fired_r`` from being set, so fth_ras can name a frame a second
 time. That needs a frame that is still busy after ``i_restart_busy`` falls.
 fth_pe never does this, since its restart waits until every result has been
 taken, but the ports of fth_ras do not rule it out, and eqy finds the
-``fired_r`` registers of the mutant not equivalent. The ``late_result`` case
-of ``make test-ras`` kills it. It lets the engine model of engine 3 end its
-restart while the named frame's result is held by READY low for four
-watchdog limits, once for each frame, and checks that the frame is named
-once. The mutant gives a second pulse 36 cycles after the first.
+``fired_r`` registers of the mutant not equivalent. A frame whose result is
+offered does not expire, so the mutant shows only while the named frame has
+no result on the port. The ``late_result`` case of ``make test-ras`` kills it
+in its third run. The engine model of engine 3 ends its restart while the
+other frame's requeue is held on the port by READY low and the result of the
+named frame 1 waits behind it for four watchdog limits, and the case checks
+that the frame is named once. The mutant gives a second pulse 36 cycles after
+the first.
 
 Waivers
 ~~~~~~~
