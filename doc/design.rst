@@ -2085,7 +2085,7 @@ against the model when it is dispatched again, and a clean decode after the
 restart.
 
 With seeds 1, 2 and 3 each run makes 32 restarts and passes every check. The
-first cycle with ``o_restart_busy`` low comes 35 to 63 cycles after the pulse
+first cycle with ``o_restart_busy`` low comes 35 to 71 cycles after the pulse
 (35 when nothing but the scrub is owed). The restart unit adds no register to
 the datapath, and only a multiplexer and the gate that holds back a named
 frame's result to the ports, so it costs no cycle of decode latency.
