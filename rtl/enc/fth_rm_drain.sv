@@ -54,6 +54,7 @@ module fth_rm_drain
   logic           [ CB_USER_W-1:0] tuser_r;
   logic                            estat_valid_r;
   fth_status_t                     estat_r;
+  logic           [          31:0] offer_cycle_r;  // i_now two cycles before the offer
 
   logic                            take;
   logic                            job_aborted;
@@ -197,8 +198,14 @@ module fth_rm_drain
   assign o_cb_tuser  = tuser_r;
 
   // STATUS
-  // The cycle count is taken at the first offer, one cycle after the load.
+  // A job's status is offered in the cycle after it enters D_STATUS, even when
+  // the register ahead still holds an earlier status that waits for ring space.
+  // The count is taken from the cycle before D_STATUS to keep that wait out.
   assign status_load = (state_r == D_STATUS) && (!estat_valid_r || i_estat_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r != D_STATUS) offer_cycle_r <= i_now;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) estat_valid_r <= 1'b0;
@@ -212,7 +219,7 @@ module fth_rm_drain
       estat_r.ring_idx <= job_r.ring_idx;
       estat_r.code     <= code_r;
       estat_r.seq_tag  <= 16'(job_r.tag);
-      estat_r.cycles   <= i_now + 32'd1 - job_r.accept_cycle;
+      estat_r.cycles   <= offer_cycle_r + 32'd2 - job_r.accept_cycle;
     end
   end
 
@@ -246,6 +253,21 @@ module fth_rm_drain
 
   a_word_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_pop |-> i_word_valid);
+
+  // Count ends at the offer
+  logic [31:0] offer_count_r;  // count that the job's offer carries
+  logic [31:0] loaded_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (take) offer_count_r <= i_now + 32'd2 - i_job.frame.accept_cycle;
+    else if (state_r != D_STATUS) offer_count_r <= i_now + 32'd2 - job_r.accept_cycle;
+    if (status_load) loaded_count_r <= offer_count_r;
+  end
+
+  a_count_at_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_estat_valid |-> o_estat.cycles == loaded_count_r)
+  else $error("fth_rm_drain: status count does not end at its offer");
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
