@@ -54,7 +54,10 @@ module fth_rm_drain
   logic           [ CB_USER_W-1:0] tuser_r;
   logic                            estat_valid_r;
   fth_status_t                     estat_r;
-  logic           [          31:0] offer_cycle_r;  // i_now two cycles before the offer
+  logic           [          31:0] offer_base_r;  // offer less 2, or less 3 without a frame
+  logic           [          31:0] last_offer_r;  // cycle before the last offer
+  logic           [          31:0] head_cycle_r;  // cycle before the header first showed
+  logic                            no_frame_r;
 
   logic                            take;
   logic                            job_aborted;
@@ -65,6 +68,8 @@ module fth_rm_drain
   logic                            stream_pop;
   logic                            drop_pop;
   logic                            status_load;
+  logic                            no_frame;
+  logic                            head_early;  // header showed before the last offer
   logic           [ CB_DATA_W-1:0] beat_data;
   logic           [   COUNT_W-1:0] beat_count;
   logic                            unused_job;
@@ -73,6 +78,7 @@ module fth_rm_drain
   // A header taken in an abort cycle is in this unit's hands, so the pulse
   // counts for it as for the marked entries.
   assign take = (state_r == D_IDLE) && i_job_valid;
+  assign no_frame = (i_job.frame.code != JOB_OK) || !i_job.words;
   assign job_aborted = i_job.aborted | i_job_mark | i_enc_abort;
   assign o_job_pop = take;
 
@@ -168,6 +174,7 @@ module fth_rm_drain
   always_ff @(posedge i_clk) begin
     if (take) begin
       job_r <= i_job.frame;
+      no_frame_r <= no_frame;
       last_count_r <= (i_job.frame.e[5:0] == '0) ? COUNT_W'(CB_DATA_W) : COUNT_W'(i_job.frame.e[5:0]);
     end
   end
@@ -198,13 +205,29 @@ module fth_rm_drain
   assign o_cb_tuser  = tuser_r;
 
   // STATUS
-  // A job's status is offered in the cycle after it enters D_STATUS, even when
-  // the register ahead still holds an earlier status that waits for ring space.
-  // The count is taken from the cycle before D_STATUS to keep that wait out.
+  // A status is offered in the cycle after its job enters D_STATUS. A job
+  // without a frame is offered two cycles after the later of the previous
+  // offer and the first cycle its header showed. Both ends are kept as cycle
+  // stamps because the job itself may wait here behind an earlier status that
+  // holds for ring space, and that wait is not counted.
   assign status_load = (state_r == D_STATUS) && (!estat_valid_r || i_estat_ready);
+  assign head_early  = $signed(head_cycle_r - last_offer_r) < 0;
 
   always_ff @(posedge i_clk) begin
-    if (state_r != D_STATUS) offer_cycle_r <= i_now;
+    if (!i_job_valid || take) head_cycle_r <= i_now;
+  end
+
+  // The compare is on the difference so that it holds across a wrap of i_now.
+  // An idle, empty drain keeps the last offer close behind i_now for the same
+  // reason.
+  always_ff @(posedge i_clk) begin
+    if (take && no_frame) offer_base_r <= head_early ? last_offer_r : head_cycle_r;
+    else if (state_r != D_STATUS) offer_base_r <= i_now;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == D_STATUS) last_offer_r <= offer_base_r + (no_frame_r ? 32'd2 : 32'd1);
+    else if (state_r == D_IDLE && !i_job_valid) last_offer_r <= i_now;
   end
 
   always_ff @(posedge i_clk) begin
@@ -219,7 +242,7 @@ module fth_rm_drain
       estat_r.ring_idx <= job_r.ring_idx;
       estat_r.code     <= code_r;
       estat_r.seq_tag  <= 16'(job_r.tag);
-      estat_r.cycles   <= offer_cycle_r + 32'd2 - job_r.accept_cycle;
+      estat_r.cycles   <= offer_base_r + (no_frame_r ? 32'd3 : 32'd2) - job_r.accept_cycle;
     end
   end
 
@@ -255,18 +278,48 @@ module fth_rm_drain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_pop |-> i_word_valid);
 
   // Count ends at the offer
-  logic [31:0] offer_count_r;  // count that the job's offer carries
-  logic [31:0] loaded_count_r;
+  logic        model_waiting_r;  // a header showed and was not taken
+  logic        model_in_status_r;
+  logic        model_no_frame_r;
+  logic [31:0] model_head_r;  // i_now when the waiting header showed
+  logic [31:0] model_last_r;  // i_now of the last offer
+  logic [31:0] model_offer_r;
+  logic [31:0] model_count_r;
+  logic [31:0] model_loaded_r;
+  logic [31:0] model_head;
+  logic [31:0] model_later;
+  logic [31:0] model_offer;
+
+  assign model_head  = model_waiting_r ? model_head_r : i_now;
+  assign model_later = $signed(model_head - model_last_r) > 0 ? model_head : model_last_r;
+  assign model_offer = model_no_frame_r ? model_offer_r : i_now + 32'd1;
 
   always_ff @(posedge i_clk) begin
-    if (take) offer_count_r <= i_now + 32'd2 - i_job.frame.accept_cycle;
-    else if (state_r != D_STATUS) offer_count_r <= i_now + 32'd2 - job_r.accept_cycle;
-    if (status_load) loaded_count_r <= offer_count_r;
+    if (!i_rst_n) begin
+      model_waiting_r   <= 1'b0;
+      model_in_status_r <= 1'b0;
+      model_last_r      <= i_now;
+    end else begin
+      model_waiting_r   <= i_job_valid && !take;
+      model_in_status_r <= (state_r == D_STATUS);
+      if (take) begin
+        model_no_frame_r <= no_frame;
+        if (no_frame) model_offer_r <= model_later + 32'd2;
+      end
+      if (state_r == D_STATUS && !model_in_status_r) begin
+        model_last_r  <= model_offer;
+        model_count_r <= model_offer - job_r.accept_cycle;
+      end
+      if (status_load) begin
+        model_loaded_r <= model_in_status_r ? model_count_r : model_offer - job_r.accept_cycle;
+      end
+    end
+    if (!model_waiting_r) model_head_r <= i_now;
   end
 
   a_count_at_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_estat_valid |-> o_estat.cycles == loaded_count_r)
+      o_estat_valid |-> o_estat.cycles == model_loaded_r)
   else $error("fth_rm_drain: status count does not end at its offer");
 
   a_count_range :
