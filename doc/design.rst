@@ -2810,6 +2810,17 @@ keep the header order.
   carries the TAG, the valid bits of the beat (64, or E - 64 (ceil(E/64) - 1)
   on the last) and the abort flag. Bits past E are zero.
 
+The drain holds one finished status in a register for fth_dma, and the next
+job can reach D_STATUS while that status still waits for ring space. The
+cycle count is therefore not taken from the load into that register. A job
+with a frame is offered one cycle after it enters D_STATUS. A job without a
+frame is offered two cycles after the later of the previous offer and the
+first cycle its header showed at the drain, which is what the unwaited path
+gives. Both cycles are kept as stamps and compared by their difference, so a
+wrap of ``i_now`` does no harm. Note that a job queued in the output job FIFO
+behind a held job without a frame shows its header late, and that delay is
+counted.
+
 The next walk may start in the cycle that issues the last group of the
 previous one, except for a frame of one group (E of 32 or less), which waits
 one cycle because the packer may still be writing the previous tail word. A
