@@ -874,6 +874,30 @@ Tests
        watchdog entry names engine 0, and the engine is not quarantined.
      - "Registers", ENGINE_EN
      - passes
+   * - ``ras_wdog_result``
+     - Batches of one or two AL 16 candidates of A = 140 (N = 512, K = 164),
+       each carrying a DCI for RNTI value 0 at an Es/N0 of 9 dB. WDOG_SCALE
+       is 0 and WDOG_BASE steps from 866 to 884, one batch for each value,
+       so that the limit crosses the decode time and at some value the
+       expiry falls in the cycle in which the search unit takes the result.
+       The sweeps run with four engines and with engine 0 alone at
+       RESTART_LIMIT 200 and GOOD_CLEAR 16, and with engines 0 and 1 at
+       RESTART_LIMIT 0 and GOOD_CLEAR 1. Every frame must either fail whole
+       (HYP_ENGINE_ERROR, one watchdog entry that names its hypothesis, one
+       count in each of CNT_WDOG and CNT_RESTART) or stand whole (the
+       model's record, no entry and no count). At RESTART_LIMIT 0 a batch
+       with a watchdog entry must leave exactly one engine quarantined, one
+       that the log names, and any other batch must leave none. ENGINE_EN is
+       then cleared and set, so that no restart count carries over to the
+       next value. After each sweep a batch at the reset WDOG_CFG must give
+       JOB_OK.
+     - "Errors", watchdog expiry and quarantine
+     - fails on seed 1 at WDOG_BASE 875 in every sweep, and at 877 with
+       engine 0 alone and two hypotheses, where a frame keeps HYP_DETECTED
+       with no watchdog entry while CNT_WDOG and CNT_RESTART move by one, and
+       at RESTART_LIMIT 0 engine 0 is quarantined with no entry. Up to 874
+       every frame fails. The test takes 155,000 cycles (51 s of wall time
+       run alone)
 
 Results
 ^^^^^^^

@@ -96,6 +96,7 @@ class fth_top_ras_tests;
       "ras_close_walk": t_close_walk();
       "ras_long_batch": t_long_batch();
       "ras_engine_off": t_engine_off();
+      "ras_wdog_result": t_wdog_result();
       default: found = 1'b0;
     endcase
     if (found) base.test_failures += enc.failures - enc_failures;
@@ -1703,6 +1704,236 @@ class fth_top_ras_tests;
     env.begin_test();
     engine_off_case(1'b0);
     engine_off_case(1'b1);
+  endtask
+
+  // WATCHDOG EXPIRY AGAINST THE TAKEN RESULT
+  // WDOG_BASE with a WDOG_SCALE of 0 is stepped one cycle at a time across
+  // the decode time of A = 140 at AL 16, so that at one value the expiry
+  // falls in the cycle in which the search unit takes the result. Each frame
+  // must then fail whole or stand whole.
+  localparam bit [11:0] REG_WDOG_CFG = 12'h020;
+  localparam bit [31:0] WDOG_CFG_RESET = 32'h0004_0100;
+  localparam bit [31:0] RESTART_CFG_RESET = 32'h0010_0004;
+  localparam int SWEEP_FIRST = 866;
+  localparam int SWEEP_LAST = 884;
+  localparam real SWEEP_SIGMA = 0.25;  // 9 dB Es/N0 on BPSK
+
+  // Frames of one sweep that failed, stood or broke the rule
+  typedef struct {
+    int failed;
+    int stood;
+    int broken;
+    string broken_values;
+  } sweep_tally_t;
+
+  function fth_batch_plan sweep_plan(int cands);
+    fth_srch_desc  desc;
+    fth_batch_plan plan;
+    desc = new();
+    desc.rnti_valid = 8'b1;
+    desc.rnti[0] = '0;
+    desc.size_valid = 4'b0001;
+    desc.a[0] = 8'(DCI_A_MAX);
+    desc.rnti_mask[0] = 8'b1;
+    for (int c = 0; c < cands; c++) desc.add_candidate(AL_16, 16 * c, 4'b0001);
+    plan = new(desc);
+    plan.sigma = SWEEP_SIGMA;
+    plan.tx = new[cands];
+    foreach (plan.tx[c]) plan.tx[c] = env.traffic.make_tx(desc, 0, 0);
+    env.traffic.in_order(plan);
+    return plan;
+  endfunction
+
+  // The model must detect what was sent, or the sweep proves nothing
+  function bit model_detects(fth_job job, int h);
+    fth_dec_result dec;
+    fth_tx tx;
+    dec = job.batch.dec[h];
+    tx  = job.plan.tx[job.batch.hyps[h].cand];
+    if (dec == null || dec.code != HYP_DETECTED || dec.rnti_idx != tx.rnti) return 1'b0;
+    foreach (tx.payload[j]) if (dec.payload[j] != tx.payload[j]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task watchdog_counts(output int wdog, output int restarts);
+    bit [31:0] value;
+    env.read_reg(REG_CNT_BASE + 12'(4 * CNT_WDOG), value);
+    wdog = int'(value);
+    env.read_reg(REG_CNT_BASE + 12'(4 * CNT_RESTART), value);
+    restarts = int'(value);
+  endtask
+
+  task sweep_batch(string form, int cands, bit [3:0] enabled, bit quarantine, int wdog_base,
+                   inout sweep_tally_t tally);
+    fth_job job;
+    fth_batch_plan plan;
+    fth_stream_beat_t beats[$];
+    log_entry_t entries[$];
+    bit [31:0] state;
+    bit [3:0] logged;
+    int wdog_before;
+    int restarts_before;
+    int wdog;
+    int restarts;
+    int failed;
+    int wdog_entries;
+    int errors;
+    string what;
+    string outcomes;
+    what = $sformatf("wdog_result: %0s, %0s, WDOG_BASE %0d", form, hyp_count(cands), wdog_base);
+    errors = base.test_failures + env.sb.failures;
+
+    watchdog_counts(wdog_before, restarts_before);
+    env.apb.write(REG_WDOG_CFG, 32'(wdog_base));
+    plan = sweep_plan(cands);
+    env.host.submit(plan, job);
+    job.batch.injected |= code_bit(HYP_ENGINE_ERROR);
+    env.traffic.stream(plan, job.batch.seq, beats);
+    env.llr.push(beats);
+    env.wait_done(base.timeout_for(cands), what);
+    watchdog_counts(wdog, restarts);
+    wdog -= wdog_before;
+    restarts -= restarts_before;
+    drain_log(entries);
+    engine_state(state);
+    if (!job.done) begin
+      tally.broken++;
+      return;
+    end
+
+    // Records
+    failed = 0;
+    outcomes = "";
+    foreach (job.batch.observed[h]) begin
+      outcomes = {outcomes, (h == 0) ? "" : " ", job.batch.observed[h].name()};
+      check(model_detects(job, h), $sformatf("%0s: model misses the DCI of hyp %0d", what, h));
+      if (job.batch.observed[h] == HYP_ENGINE_ERROR) failed++;
+    end
+
+    // One watchdog entry for each failed frame, none for a result that stands
+    logged = '0;
+    wdog_entries = 0;
+    foreach (entries[i]) begin
+      int hyp;
+      hyp = int'(entries[i][11:6]);
+      if (entries[i][3:0] == LOG_WDOG) wdog_entries++;
+      check(entries[i][3:0] == LOG_WDOG && entries[i][31:16] == 16'(job.batch.seq) &&
+                hyp < cands && enabled[entries[i][5:4]], $sformatf(
+            "%0s: log entry %h", what, entries[i][31:0]));
+      if (hyp < cands) begin
+        check(job.batch.observed[hyp] == HYP_ENGINE_ERROR, $sformatf(
+              "%0s: watchdog entry for hyp %0d, whose record is %0s", what, hyp,
+              job.batch.observed[hyp].name()));
+      end
+      for (int j = 0; j < i; j++) begin
+        check(entries[j][11:6] != entries[i][11:6], $sformatf(
+              "%0s: two log entries for hyp %0d", what, hyp));
+      end
+      logged[entries[i][5:4]] = 1'b1;
+    end
+    check(wdog_entries == failed, $sformatf(
+          "%0s: %0d HYP_ENGINE_ERROR records, %0d watchdog entries", what, failed, wdog_entries));
+
+    // Counters and engine state
+    check(wdog == failed && restarts == failed, $sformatf(
+          "%0s: %0d frames failed, CNT_WDOG moved by %0d, CNT_RESTART by %0d", what, failed, wdog,
+          restarts));
+    check(state[3:0] == 4'h0, $sformatf("%0s: ENGINE_STATE %h after the batch", what, state));
+    if (quarantine) begin
+      check((state[11:8] & ~logged) == 4'h0, $sformatf(
+            "%0s: engines %b quarantined with no watchdog entry", what, state[11:8] & ~logged));
+      check($countones(state[11:8]) == int'(logged != 0), $sformatf(
+            "%0s: engines %b quarantined, watchdog entries for engines %b", what, state[11:8],
+            logged));
+    end else begin
+      check(state[11:8] == 4'h0, $sformatf("%0s: engines %b quarantined", what, state[11:8]));
+    end
+
+    errors = base.test_failures + env.sb.failures - errors;
+    $display("tb_top: ras_wdog_result: %0s, %0s, WDOG_BASE %0d: %0s, %0d watchdog entries (engines %b), CNT_WDOG +%0d, CNT_RESTART +%0d, quarantined %b, status after %0d cycles%0s",
+             form, hyp_count(cands), wdog_base, outcomes, wdog_entries, logged, wdog, restarts,
+             state[11:8], job.status_cycle - job.submit_cycle,
+             (errors != 0) ? ", breaks the rule" : string'(""));
+    if (errors != 0) begin
+      tally.broken++;
+      tally.broken_values = {tally.broken_values, $sformatf(" %0d", wdog_base)};
+    end
+    tally.failed += failed;
+    tally.stood += cands - failed;
+
+    // Clearing and setting ENGINE_EN clears the restart counts, so no value carries over
+    if (quarantine && (restarts != 0 || state[11:8] != 0)) begin
+      env.apb.write(REG_ENGINE_EN, 32'h0);
+      env.apb.write(REG_ENGINE_EN, 32'(enabled));
+    end
+  endtask
+
+  function string hyp_count(int cands);
+    return (cands == 1) ? "one hypothesis" : $sformatf("%0d hypotheses", cands);
+  endfunction
+
+  task wdog_sweep(string form, bit [3:0] enabled, bit quarantine, int cands);
+    sweep_tally_t tally;
+    longint start;
+    start = env.ctl.cycle;
+    tally.failed = 0;
+    tally.stood = 0;
+    tally.broken = 0;
+    tally.broken_values = "";
+    env.apb.write(REG_ENGINE_EN, 32'(enabled));
+    for (int value = SWEEP_FIRST; value <= SWEEP_LAST; value++) begin
+      sweep_batch(form, cands, enabled, quarantine, value, tally);
+    end
+    $display("tb_top: ras_wdog_result: %0s, %0s: %0d frames failed, %0d stood, %0d values broke the rule%0s, %0d cycles",
+             form, hyp_count(cands), tally.failed, tally.stood, tally.broken,
+             (tally.broken != 0) ? {" (WDOG_BASE", tally.broken_values, ")"} : string'(""),
+             env.ctl.cycle - start);
+    env.apb.write(REG_WDOG_CFG, WDOG_CFG_RESET);
+    next_job({"wdog_result: ", form});
+  endtask
+
+  task t_wdog_result();
+    bit [31:0] value;
+    longint stop;
+    env.begin_test();
+    stop = env.ctl.cycle + 2 * SCRUB_CYCLES;
+    do env.read_reg(REG_STATUS, value); while (value[0] && env.ctl.cycle < stop);
+    check(!value[0], "wdog_result: scrub never ended");
+
+    // Quiet ports and a short poll keep each batch close to its decode time
+    env.llr.stall_percent = 0;
+    env.apb.idle_percent = 0;
+    env.host.poll_interval = 4;
+    env.mem.ar_ready_percent = 100;
+    env.mem.r_valid_percent = 100;
+    env.mem.aw_ready_percent = 100;
+    env.mem.w_ready_percent = 100;
+    env.mem.b_valid_percent = 100;
+    env.mem.read_latency_max = 8;
+    env.mem.write_latency_max = 8;
+
+    env.apb.write(REG_RESTART_CFG, 32'h0010_00C8);
+    for (int cands = 1; cands <= 2; cands++) wdog_sweep("four engines", 4'hF, 1'b0, cands);
+    for (int cands = 1; cands <= 2; cands++) wdog_sweep("engine 0 alone", 4'h1, 1'b0, cands);
+
+    // RESTART_LIMIT 0 quarantines an engine at its first restart while the other is in service
+    env.apb.write(REG_RESTART_CFG, 32'h0001_0000);
+    for (int cands = 1; cands <= 2; cands++) begin
+      wdog_sweep("two engines at RESTART_LIMIT 0", 4'h3, 1'b1, cands);
+    end
+    env.apb.write(REG_RESTART_CFG, RESTART_CFG_RESET);
+    env.apb.write(REG_ENGINE_EN, 32'hF);
+
+    env.llr.stall_percent = 20;
+    env.apb.idle_percent = 30;
+    env.host.poll_interval = 16;
+    env.mem.ar_ready_percent = 60;
+    env.mem.r_valid_percent = 80;
+    env.mem.aw_ready_percent = 60;
+    env.mem.w_ready_percent = 70;
+    env.mem.b_valid_percent = 80;
+    env.mem.read_latency_max = 40;
+    env.mem.write_latency_max = 20;
   endtask
 
   // CRC ENTRY BUFFERS
