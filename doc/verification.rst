@@ -892,7 +892,7 @@ Tests
        next value. After each sweep a batch at the reset WDOG_CFG must give
        JOB_OK.
      - "Errors", watchdog expiry and quarantine
-     - fails on seed 1 at WDOG_BASE 875 in every sweep, and at 877 with
+     - fails on seeds 1 and 2 at WDOG_BASE 875 in every sweep, and at 877 with
        engine 0 alone and two hypotheses, where a frame keeps HYP_DETECTED
        with no watchdog entry while CNT_WDOG and CNT_RESTART move by one, and
        at RESTART_LIMIT 0 engine 0 is quarantined with no entry. Up to 874
