@@ -910,12 +910,10 @@ Tests
        next value. After each sweep a batch at the reset WDOG_CFG must give
        JOB_OK.
      - "Errors", watchdog expiry and quarantine
-     - fails on seeds 1 and 2 at WDOG_BASE 875 in every sweep, and at 877 with
-       engine 0 alone and two hypotheses, where a frame keeps HYP_DETECTED
-       with no watchdog entry while CNT_WDOG and CNT_RESTART move by one, and
-       at RESTART_LIMIT 0 engine 0 is quarantined with no entry. Up to 874
-       every frame fails. The test takes 155,000 cycles (51 s of wall time
-       run alone)
+     - passes on seeds 1 and 2. Up to WDOG_BASE 875 every frame fails, and
+       from 876 every frame that runs alone on its engine stands. With
+       engine 0 alone and two hypotheses one of the two fails from 876 on.
+       The test takes 155,000 cycles (56 s of wall time run alone)
 
 Results
 ^^^^^^^
