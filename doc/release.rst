@@ -429,6 +429,10 @@ result.
   RTL's assertions and the shipped-size tests. The properties follow slots,
   not data, so a survivor given the wrong ancestor's pointers is caught only
   by the comparison with the model.
+- The port checks of the top-level testbench (``tb_top_if``) hold the
+  ports quiet from the second cycle of a reset on, so in a reset of one edge
+  they check nothing. In that cycle only the RTL's own assertion of fth_top
+  (``a_quiet_in_reset``) checks that no port accepts a transfer.
 - Two mutants (M02, M24) stay waived without an equivalence proof. Each is
   equivalent only within its unit, not at the ports of the module it
   changes, so eqy cannot prove it and no test can reach the difference
