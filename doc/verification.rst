@@ -542,6 +542,18 @@ were run with ``make test-top_enc TOP_SEED=<n>``.
        is written and the other five jobs wait until ESR_CONS moves. No
        status may be written into a full ring in any test.
      - passes, seeds 1 to 4
+   * - ``enc_status_wait``
+     - Four jobs of A = 100 and E = 1,000 with TREADY high, rung after the
+       scrub into a two-entry status ring that is not consumed for 8,000
+       cycles. Each status cycle count may exceed the time from the job's
+       doorbell to its last beat by at most 4 cycles. A second list puts a
+       job whose payload read returns SLVERR behind the waiting status and
+       holds its own status a further 8,000 cycles. Its count may not run
+       past the B response of the status before it plus 4 cycles, because
+       the specification does not say whether its offer follows the offer
+       or the write of that status.
+     - fails on seed 1, where the second waiting job counts 7,820 cycles
+       against 457 from its doorbell to its last beat
    * - ``enc_disable``
      - ENC_EN is cleared while a long frame streams under TREADY stalls with
        four to nine jobs queued behind it. Two more doorbells are rung while

@@ -37,6 +37,7 @@ class fth_top_enc_tests;
       "enc_with_search": t_with_search();
       "enc_throughput": t_throughput();
       "enc_ring_full": t_ring_full();
+      "enc_status_wait": t_status_wait();
       "enc_disable": t_disable();
       "enc_sweep": t_sweep();
       default: found = 1'b0;
@@ -680,6 +681,134 @@ class fth_top_enc_tests;
         ));
     enc.hold_acks = 1'b0;
     end_test(timeout_for(6, 4000), "enc_ring_full");
+  endtask
+
+  // STATUS COUNT BEHIND A WAITING STATUS
+  // Acceptance and the status offer are not seen at the ports, so a count
+  // may exceed the doorbell to last beat span by OFFER_SLACK cycles at most.
+  localparam int OFFER_SLACK = 4;
+  localparam int HOLD_CYCLES = 8000;
+
+  task wait_scrub();
+    bit [31:0] status;
+    do begin
+      env.apb.read(REG_STATUS, status);
+      if (!status[0]) break;
+      repeat (16) @(posedge env.ctl.clk);
+    end while (1'b1);
+  endtask
+
+  // Releases ESR_CONS for one write, then holds it again
+  task acknowledge_once();
+    int writes;
+    longint limit;
+    writes = enc.cons_cycles.size();
+    limit = env.ctl.cycle + 1000;
+    enc.hold_acks = 1'b0;
+    while (enc.cons_cycles.size() == writes && env.ctl.cycle < limit) @(posedge env.ctl.clk);
+    enc.hold_acks = 1'b1;
+  endtask
+
+  // Waits for the ESR_CONS write that covers every status seen
+  task wait_acknowledged(longint timeout);
+    longint limit;
+    limit = env.ctl.cycle + timeout;
+    while (enc.cons_counts[$] != enc.statuses_seen && env.ctl.cycle < limit)
+      @(posedge env.ctl.clk);
+  endtask
+
+  function void check_framed_count(fth_enc_job job, string what);
+    longint cycles;
+    longint span;
+    if (!job.done || job.frame == null) begin
+      base.check(1'b0, $sformatf("%0s: %0s has no status or no frame", what, job.describe()));
+      return;
+    end
+    cycles = longint'(job.status[95:64]);
+    span = job.frame.last_accept() - job.doorbell_cycle;
+    $display(
+        "tb_top: %0s: %0s doorbell to last beat %0d, cycle count %0d, doorbell to status write %0d",
+        what, job.describe(), span, cycles, job.status_cycle - job.doorbell_cycle);
+    base.check(cycles <= span + OFFER_SLACK, $sformatf(
+               "%0s: %0s counts %0d cycles, over its doorbell to last beat span %0d plus %0d",
+               what, job.describe(), cycles, span, OFFER_SLACK));
+  endfunction
+
+  task t_status_wait();
+    fth_enc_job jobs[$];
+    fth_enc_job job;
+    fth_enc_job previous;
+    fth_enc_job frameless;
+    longint cycles;
+    longint bound;
+    int seen;
+    enc.esr_log = 1;
+    env.cb.ready_percent = 100;
+    begin_test();
+    wait_scrub();
+
+    // Four framed jobs behind one status that fills the ring
+    enc.hold_acks = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      submit_legal(100, 1000, job);
+      jobs.push_back(job);
+    end
+    repeat (HOLD_CYCLES) @(posedge env.ctl.clk);
+    base.check(enc.statuses_seen == 1, $sformatf(
+               "enc_status_wait: %0d statuses written to a two-entry ring never consumed",
+               enc.statuses_seen));
+    $display("tb_top: enc_status_wait: %0d frames sent while ESR_CONS was held", enc.frames_seen);
+    enc.hold_acks = 1'b0;
+    enc.wait_statuses(timeout_for(4, 4000));
+    foreach (jobs[i]) check_framed_count(jobs[i], "enc_status_wait framed");
+    wait_acknowledged(1000);
+
+    // A job without a frame behind a waiting status, which then waits for
+    // its own space for a further HOLD_CYCLES
+    seen = enc.statuses_seen;
+    jobs = {};
+    enc.hold_acks = 1'b1;
+    submit_legal(100, 1000, job);
+    jobs.push_back(job);
+    submit_legal(100, 1000, previous);
+    jobs.push_back(previous);
+    frameless = enc.new_job(100, 1000);
+    frameless.payload_resp = RESP_SLVERR;
+    enc.submit(frameless);
+    jobs.push_back(frameless);
+    submit_legal(100, 1000, job);
+    jobs.push_back(job);
+    repeat (HOLD_CYCLES) @(posedge env.ctl.clk);
+    base.check(enc.statuses_seen == seen + 1, $sformatf(
+               "enc_status_wait frameless: %0d statuses written to a ring with one free entry",
+               enc.statuses_seen - seen));
+    acknowledge_once();
+    repeat (HOLD_CYCLES) @(posedge env.ctl.clk);
+    enc.hold_acks = 1'b0;
+    end_test(timeout_for(8, 8000), "enc_status_wait");
+    check_framed_count(jobs[0], "enc_status_wait frameless");
+    check_framed_count(previous, "enc_status_wait frameless");
+    check_framed_count(jobs[3], "enc_status_wait frameless");
+
+    // Its offer follows either the offer or the write of the status before
+    // it, so the bound is taken at the later of the two, the B response
+    if (frameless.done && previous.done && previous.frame != null) begin
+      cycles = longint'(frameless.status[95:64]);
+      bound  = previous.status_resp_cycle - frameless.doorbell_cycle + OFFER_SLACK;
+      $display(
+          "tb_top: enc_status_wait frameless: %0s cycle count %0d, doorbell to the last beat before it %0d, to the status write before it %0d, to its own status write %0d",
+          frameless.describe(), cycles, previous.frame.last_accept() - frameless.doorbell_cycle,
+          previous.status_cycle - frameless.doorbell_cycle,
+          frameless.status_cycle - frameless.doorbell_cycle);
+      base.check(frameless.status[13:10] == JOB_AXI_ERROR && frameless.frame == null, $sformatf(
+                 "enc_status_wait frameless: %0s not JOB_AXI_ERROR without a frame",
+                 frameless.describe()));
+      base.check(cycles <= bound, $sformatf(
+                 "enc_status_wait frameless: %0s counts %0d cycles, past the status before it (%0d)",
+                 frameless.describe(), cycles, bound));
+    end else begin
+      base.check(1'b0, "enc_status_wait frameless: no status for the frameless job or the one before it");
+    end
   endtask
 
   // ENC_EN CLEARED WITH JOBS QUEUED
