@@ -566,12 +566,12 @@ were run with ``make test-top_enc TOP_SEED=<n>``.
        cycles. Each status cycle count may exceed the time from the job's
        doorbell to its last beat by at most 4 cycles. A second list puts a
        job whose payload read returns SLVERR behind the waiting status and
-       holds its own status a further 8,000 cycles. Its count may not run
-       past the B response of the status before it plus 4 cycles, because
-       the specification does not say whether its offer follows the offer
-       or the write of that status.
-     - fails on seed 1, where the second waiting job counts 7,820 cycles
-       against 457 from its doorbell to its last beat
+       holds its own status a further 8,000 cycles. Its count may exceed
+       the time from its doorbell to the last beat of the job before it by
+       at most 4 cycles.
+     - fails on seeds 1 to 3. On seed 1 the second waiting job counts 7,820
+       cycles against 457 from its doorbell to its last beat, and the job
+       without a frame counts 7,824 against a bound of 359
    * - ``enc_disable``
      - ENC_EN is cleared while a long frame streams under TREADY stalls with
        four to nine jobs queued behind it. Two more doorbells are rung while

@@ -48,7 +48,6 @@ class fth_enc_job;
   word_t status;
   bit [1:0] status_write_resp;
   longint status_cycle;  // address handshake of its status write
-  longint status_resp_cycle;  // B handshake of its status write
   fth_enc_frame frame;
 
   function string describe();
@@ -452,7 +451,6 @@ class fth_enc_host;
     job.done = 1'b1;
     job.status = entry;
     job.status_cycle = burst.addr_cycle;
-    job.status_resp_cycle = burst.resp_cycle;
     job.status_write_resp = burst.resp[0];
     check_job(job);
     if (keep_finished) finished.push_back(job);

@@ -790,11 +790,12 @@ class fth_top_enc_tests;
     check_framed_count(previous, "enc_status_wait frameless");
     check_framed_count(jobs[3], "enc_status_wait frameless");
 
-    // Its offer follows either the offer or the write of the status before
-    // it, so the bound is taken at the later of the two, the B response
+    // Its offer follows the offer of the status before it, which follows that
+    // job's last beat. Its acceptance is not seen at the ports, so the bound
+    // runs from its doorbell with the same OFFER_SLACK as a framed job.
     if (frameless.done && previous.done && previous.frame != null) begin
       cycles = longint'(frameless.status[95:64]);
-      bound  = previous.status_resp_cycle - frameless.doorbell_cycle + OFFER_SLACK;
+      bound  = previous.frame.last_accept() - frameless.doorbell_cycle + OFFER_SLACK;
       $display(
           "tb_top: enc_status_wait frameless: %0s cycle count %0d, doorbell to the last beat before it %0d, to the status write before it %0d, to its own status write %0d",
           frameless.describe(), cycles, previous.frame.last_accept() - frameless.doorbell_cycle,
@@ -804,8 +805,8 @@ class fth_top_enc_tests;
                  "enc_status_wait frameless: %0s not JOB_AXI_ERROR without a frame",
                  frameless.describe()));
       base.check(cycles <= bound, $sformatf(
-                 "enc_status_wait frameless: %0s counts %0d cycles, past the status before it (%0d)",
-                 frameless.describe(), cycles, bound));
+                 "enc_status_wait frameless: %0s counts %0d cycles, past the last beat before it plus %0d (%0d)",
+                 frameless.describe(), cycles, OFFER_SLACK, bound));
     end else begin
       base.check(1'b0, "enc_status_wait frameless: no status for the frameless job or the one before it");
     end
