@@ -2035,7 +2035,11 @@ ports, counting the handshakes of that cycle:
   other busy frame a result with ``requeue`` set and HYP_ABORTED, both with the
   slot, hypothesis and K of their dispatch and a zero payload. A result that
   is on the port and not taken in the pulse cycle stands instead and is shown
-  again until taken.
+  again until taken. A result of the named frame that first shows in the
+  pulse cycle is kept off the port (``o_res_valid`` and the datapath's ready
+  are low), so that frame owes HYP_ENGINE_ERROR like any other named frame.
+  In the block a result that stands is never the named frame's, because
+  fth_ras does not expire a frame whose result is offered.
 - A program request not yet granted, shown or not. It is shown, a request
   already on the port keeps its frame, and once granted its stream is
   cancelled in the next cycle.
@@ -2081,10 +2085,10 @@ against the model when it is dispatched again, and a clean decode after the
 restart.
 
 With seeds 1, 2 and 3 each run makes 32 restarts and passes every check. The
-first cycle with ``o_restart_busy`` low comes 35 to 63 cycles after the pulse
+first cycle with ``o_restart_busy`` low comes 35 to 71 cycles after the pulse
 (35 when nothing but the scrub is owed). The restart unit adds no register to
-the datapath and only a multiplexer to the ports, so it costs no cycle of
-decode latency.
+the datapath, and only a multiplexer and the gate that holds back a named
+frame's result to the ports, so it costs no cycle of decode latency.
 
 Latency budget
 --------------
@@ -2810,6 +2814,17 @@ keep the header order.
   carries the TAG, the valid bits of the beat (64, or E - 64 (ceil(E/64) - 1)
   on the last) and the abort flag. Bits past E are zero.
 
+The drain holds one finished status in a register for fth_dma, and the next
+job can reach D_STATUS while that status still waits for ring space. The
+cycle count is therefore not taken from the load into that register. A job
+with a frame is offered one cycle after it enters D_STATUS. A job without a
+frame is offered two cycles after the later of the previous offer and the
+first cycle its header showed at the drain, which is what the unwaited path
+gives. Both cycles are kept as stamps and compared by their difference, so a
+wrap of ``i_now`` does no harm. Note that a job queued in the output job FIFO
+behind a held job without a frame shows its header late, and that delay is
+counted.
+
 The next walk may start in the cycle that issues the last group of the
 previous one, except for a frame of one group (E of 32 or less), which waits
 one cycle because the packer may still be writing the previous tail word. A
@@ -2996,14 +3011,18 @@ from the frame's ``n_log``, so the reset values give 2,304 cycles at
 N = 512. The limit is registered from the frame information, so a limit below
 2 acts as 2. If the frame is still busy in cycle ``B + max(L, 2)``, that cycle
 carries the restart pulse naming the frame, one watchdog event and one restart
-event, unless the engine is restarting already. A frame whose result is taken
-in cycle ``B + max(L, 2) - 1`` or earlier gets no pulse. A result that is
-taken in the pulse cycle itself stands, because the engine keeps a result that
-is already on its port.
+event, unless the engine is restarting already. A frame whose result is
+offered on the engine's result port (``i_res_valid`` with the frame's slot and
+hypothesis, taken or not) in cycle ``B + max(L, 2) - 1`` or earlier gets no
+pulse, so the watchdog runs until the engine first offers the result. The
+engine holds back a result of the named frame that first shows in the pulse
+cycle. A named frame therefore always fails with HYP_ENGINE_ERROR, its
+watchdog log entry and the events of the pulse, and a frame whose result
+stands never counts.
 
 The pulse is registered. It only names a frame that is busy in the pulse
-cycle, because a frame whose result handshake completes in the cycle before is
-left out. An engine gets at most one pulse per restart. When both frames
+cycle, because a frame whose result is offered in the cycle before is left
+out. An engine gets at most one pulse per restart. When both frames
 expire in the same cycle, frame 0 is named and frame 1 comes back as a
 requeue. No pulse comes while ``i_restart_busy`` is high or in the cycle
 after the pulse.
@@ -3061,7 +3080,9 @@ Unit test
 testbench plays four two-frame engines: busy frames with their information,
 results with random backpressure, and a restart behaviour that answers each
 pulse with HYP_ENGINE_ERROR for the named frame and a requeue for the other
-busy frame and stays restart-busy for at least 34 cycles. A reference model in
+busy frame and stays restart-busy for at least 34 cycles. Like fth_pe, it
+keeps the named frame's result off the port when it first shows in the pulse
+cycle. A reference model in
 the testbench, written from the rules above, predicts every pulse, its frame,
 the events, the quarantine and the hold cycle by cycle, and every cycle is
 compared.
@@ -3072,9 +3093,11 @@ test             checks
 scrub            SCRUB_BUSY high for exactly 2,048 cycles from the first cycle
                  after reset, and low after
 expiry           the reset values (2,304 cycles at N = 512), then every
-                 n_log from 5 to 9 on every engine and frame, a result taken
-                 in the last cycle before the pulse and one taken in the pulse
-                 cycle, and limits of 0 and 1
+                 n_log from 5 to 9 on every engine and frame, a result first
+                 offered in the cycle before the pulse (it stands, no pulse)
+                 and one first offered in the pulse cycle (pulse and
+                 HYP_ENGINE_ERROR), a result held on the port across the
+                 limit (no pulse), and limits of 0 and 1
 both_frames      both frames expiring together, and one expiring during the
                  other's restart
 quarantine       three restarts over a limit of 2, clear alone, clear and set,
@@ -3084,14 +3107,16 @@ last_engine      the last working engine never quarantined, two engines
 good_clear       GOOD_CLEAR good results clearing the count, an error outcome
                  breaking the streak, GOOD_CLEAR of 0
 late_result      an engine that ends its restart while the named frame's
-                 result is held, which must not name the frame again
+                 result is held, or waits behind the other frame's held
+                 requeue, which must not name the frame again
 random           40,000 cycles of random frames, hangs, outcomes, enables and
                  backpressure against the model
 reset            reset during a restart with a quarantined engine, then the
                  scrub again and a fresh count
 ===============  =============================================================
 
-With seeds 1 and 2 the run makes about 375 restarts and passes every check.
+With seeds 1, 2 and 3 the run makes 345 to 381 restarts and passes every
+check.
 The unit is synthesized with the other units (see "Synthesis").
 
 fth_top
