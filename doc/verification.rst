@@ -569,9 +569,7 @@ were run with ``make test-top_enc TOP_SEED=<n>``.
        holds its own status a further 8,000 cycles. Its count may exceed
        the time from its doorbell to the last beat of the job before it by
        at most 4 cycles.
-     - fails on seeds 1 to 3. On seed 1 the second waiting job counts 7,820
-       cycles against 457 from its doorbell to its last beat, and the job
-       without a frame counts 7,824 against a bound of 359
+     - passes, seeds 1 to 3
    * - ``enc_disable``
      - ENC_EN is cleared while a long frame streams under TREADY stalls with
        four to nine jobs queued behind it. Two more doorbells are rung while
