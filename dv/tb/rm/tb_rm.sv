@@ -97,6 +97,7 @@ module tb_rm;
   int uncorr_seen = 0;
   bit beat_hold = 1'b0;
   bit stat_hold = 1'b0;
+  bit stat_shown = 1'b0;  // a status was on the port in the previous cycle
   logic [CB_DATA_W+CB_USER_W:0] beat_prev;
   fth_status_t stat_prev;
   longint header_take_cycle = -1;
@@ -104,6 +105,15 @@ module tb_rm;
   longint last_accept_cycle = -1;
   longint bits_accepted = 0;
   bit adding_done = 1'b0;
+
+  // status offers, in i_now cycles
+  longint offer_latency = -1;  // last beat taken to status offer
+  longint prev_offer = -1;
+  bit prev_full_frame = 1'b0;
+  int waited_framed = 0;
+  int waited_no_frame = 0;
+  int waited_excess = 0;
+  longint excess_max = 0;
 
   // SCOREBOARD
   function automatic void on_take(rm_job job);
@@ -174,9 +184,18 @@ module tb_rm;
     job.beats_seen++;
   endfunction
 
-  function automatic void on_status(fth_status_t status);
+  // A status that shows at a free port was offered in that cycle. Behind
+  // another status, a whole frame's offer still follows its last beat by the
+  // measured latency, and other offers are only bounded.
+  function automatic void on_status(fth_status_t status, bit port_busy);
     rm_job       job;
     fth_status_t expected;
+    longint      offset;
+    longint      shown;
+    longint      accept;
+    longint      last_accept;
+    longint      offer;
+    bit          full_frame;
     if (taken_q.size() == 0) begin
       check(1'b0, "status with no job");
       return;
@@ -188,6 +207,64 @@ module tb_rm;
     expected.code     = job.expect_code;
     expected.seq_tag  = 16'(job.tag);
     expected.cycles   = now - job.accept_cycle;
+
+    // offer cycle
+    offset      = cycle - longint'(now);
+    shown       = longint'(now);
+    accept      = longint'(job.accept_cycle);
+    last_accept = job.last_accept_cycle - offset;
+    full_frame  = (job.expect_code == JOB_OK);
+    if (!port_busy) begin
+      offer = shown;
+      if (full_frame) begin
+        if (offer_latency < 0) offer_latency = shown - last_accept;
+        check(shown - last_accept == offer_latency, $sformatf(
+              "%s status offered %0d cycles after its last beat, earlier frames %0d",
+              job.name, shown - last_accept, offer_latency));
+      end
+    end else if (full_frame) begin
+      check(offer_latency >= 0, $sformatf(
+            "%s status waited before any offer latency was measured", job.name));
+      offer = last_accept + offer_latency;
+      expected.cycles = 32'(offer - accept);
+      waited_framed++;
+    end else begin
+      offer = accept + longint'(status.cycles);
+      check(offer <= shown && offer > prev_offer && (job.beats_seen == 0 || offer > last_accept),
+            $sformatf(
+            "%s status cycles %0d outside %0d to %0d (previous offer %0d, last beat %0d)",
+            job.name,
+            status.cycles,
+            prev_offer + 1 - accept,
+            shown - accept,
+            prev_offer - accept,
+            (job.beats_seen == 0) ? -1 : last_accept - accept
+            ));
+      if (job.beats_seen == 0) begin
+        longint excess;
+        excess = offer - (prev_offer + offer_latency);
+        waited_no_frame++;
+        if (excess > 0) waited_excess++;
+        if (excess > excess_max) excess_max = excess;
+
+        // A failed header is in the drain before a whole frame ahead of it
+        // ends, so nothing but the port can delay its offer past the latency.
+        if (job.code != JOB_OK && prev_full_frame && job.take_cycle - offset < prev_offer) begin
+          check(excess <= 0, $sformatf(
+                "%s status cycles %0d, expected %0d: offered %0d cycles after the status ahead (latency %0d), so the count includes that status's wait for the port",
+                job.name,
+                status.cycles,
+                prev_offer + offer_latency - accept,
+                offer - prev_offer,
+                offer_latency
+                ));
+        end
+      end
+      expected.cycles = status.cycles;
+    end
+    prev_offer      = offer;
+    prev_full_frame = full_frame;
+
     check(status == expected, $sformatf(
           "%s status ring %0d code %0d tag %0d cycles %0d, expected ring %0d code %0d tag %0d cycles %0d",
           job.name,
@@ -249,6 +326,9 @@ module tb_rm;
       estat_ready <= 1'b0;
       beat_hold = 1'b0;
       stat_hold = 1'b0;
+      stat_shown = 1'b0;
+      prev_offer = -1;
+      prev_full_frame = 1'b0;
     end else begin
       if (ecc_corr) corr_seen++;
       if (ecc_uncorr) uncorr_seen++;
@@ -282,9 +362,10 @@ module tb_rm;
       // status
       if (estat_valid) begin
         if (stat_hold) check(stat_prev == estat, "status changed under backpressure");
-        else on_status(estat);
+        else on_status(estat, stat_shown);
       end
-      stat_hold = estat_valid && !estat_ready;
+      stat_hold  = estat_valid && !estat_ready;
+      stat_shown = estat_valid;
       stat_prev = estat;
 
       // abort
@@ -358,6 +439,12 @@ module tb_rm;
     job.n_log = $urandom_range(0, 15);
     job.mode  = $urandom_range(0, 2);
     job.code  = code;
+    return job;
+  endfunction
+
+  function automatic rm_job short_job(string name);
+    rm_job job;
+    do job = make_job($urandom_range(12, 60), $urandom_range(80, 700), name); while (job == null);
     return job;
   endfunction
 
@@ -661,6 +748,35 @@ module tb_rm;
     src_gap_pct = 20;
     report_test("random", before_pass, before_fail);
 
+    // statuses queued behind a held port
+    before_pass = passed;
+    before_fail = failed;
+    ready_pct   = 100;
+    src_gap_pct = 0;
+    for (int round = 0; round < 8; round++) begin
+      int waited;
+      stat_ready_pct = 0;
+      add(short_job("held_first"));
+      job = short_job("held_second");
+      add(job);
+      add(failed_job(JOB_ILLEGAL, "held_illegal"));
+      if (round % 2 == 0) add(failed_job(JOB_AXI_ERROR, "held_axi_error"));
+      waited = 0;
+      while ((job.last_accept_cycle < 0 || taken_q.size() > 0 && src_q.size() > 0) &&
+             waited < TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(job.last_accept_cycle >= 0, "held_second: last beat never taken with the status port held");
+      wait_cycles($urandom_range(4, 60));
+      stat_ready_pct = (round < 4) ? 100 : 30;
+      wait_done("held");
+    end
+    stat_ready_pct = 70;
+    ready_pct      = 70;
+    src_gap_pct    = 20;
+    report_test("held_status", before_pass, before_fail);
+
     // abort before any beat
     before_pass = passed;
     before_fail = failed;
@@ -839,6 +955,10 @@ module tb_rm;
 
     $display("tb_rm: %0d statuses, %0d full frames, %0d cut, %0d without a frame", statuses,
              frames_done, cuts, no_frames);
+    $display("tb_rm: status offered %0d cycles after the last beat", offer_latency);
+    $display(
+        "tb_rm: %0d whole frames and %0d jobs without a frame shown behind a status, %0d of those offered past the previous offer plus %0d, by up to %0d cycles",
+        waited_framed, waited_no_frame, waited_excess, offer_latency, excess_max);
     $display("tb_rm: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rm: %0d checks failed", failed);
     $finish;
