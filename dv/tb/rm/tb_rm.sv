@@ -110,6 +110,7 @@ module tb_rm;
   longint offer_latency = -1;  // last beat taken to status offer
   longint prev_offer = -1;
   bit prev_full_frame = 1'b0;
+  bit prev_waited = 1'b0;  // the previous status showed after its offer
   int waited_framed = 0;
   int waited_no_frame = 0;
   int waited_excess = 0;
@@ -186,7 +187,9 @@ module tb_rm;
 
   // A status that shows at a free port was offered in that cycle. Behind
   // another status, a whole frame's offer still follows its last beat by the
-  // measured latency, and other offers are only bounded.
+  // measured latency, and other offers are only bounded. A job without a
+  // frame follows the offer of the status ahead, not its show, so its count
+  // is also checked when it shows at a free port.
   function automatic void on_status(fth_status_t status, bit port_busy);
     rm_job       job;
     fth_status_t expected;
@@ -240,30 +243,33 @@ module tb_rm;
             prev_offer - accept,
             (job.beats_seen == 0) ? -1 : last_accept - accept
             ));
-      if (job.beats_seen == 0) begin
-        longint excess;
-        excess = offer - (prev_offer + offer_latency);
-        waited_no_frame++;
-        if (excess > 0) waited_excess++;
-        if (excess > excess_max) excess_max = excess;
-
-        // A failed header is in the drain before a whole frame ahead of it
-        // ends, so nothing but the port can delay its offer past the latency.
-        if (job.code != JOB_OK && prev_full_frame && job.take_cycle - offset < prev_offer) begin
-          check(excess <= 0, $sformatf(
-                "%s status cycles %0d, expected %0d: offered %0d cycles after the status ahead (latency %0d), so the count includes that status's wait for the port",
-                job.name,
-                status.cycles,
-                prev_offer + offer_latency - accept,
-                offer - prev_offer,
-                offer_latency
-                ));
-        end
-      end
       expected.cycles = status.cycles;
+    end
+
+    // jobs without a frame behind a held status
+    if (job.beats_seen == 0 && (port_busy || prev_waited)) begin
+      longint excess;
+      excess = offer - (prev_offer + offer_latency);
+      waited_no_frame++;
+      if (excess > 0) waited_excess++;
+      if (excess > excess_max) excess_max = excess;
+
+      // A failed header is in the drain before a whole frame ahead of it
+      // ends, so nothing but the port can delay its offer past the latency.
+      if (job.code != JOB_OK && prev_full_frame && job.take_cycle - offset < prev_offer) begin
+        check(excess <= 0, $sformatf(
+              "%s status cycles %0d, expected %0d: offered %0d cycles after the status ahead (latency %0d), so the count includes a wait for the port",
+              job.name,
+              status.cycles,
+              prev_offer + offer_latency - accept,
+              offer - prev_offer,
+              offer_latency
+              ));
+      end
     end
     prev_offer      = offer;
     prev_full_frame = full_frame;
+    prev_waited     = (offer < shown);
 
     check(status == expected, $sformatf(
           "%s status ring %0d code %0d tag %0d cycles %0d, expected ring %0d code %0d tag %0d cycles %0d",
@@ -329,6 +335,7 @@ module tb_rm;
       stat_shown = 1'b0;
       prev_offer = -1;
       prev_full_frame = 1'b0;
+      prev_waited = 1'b0;
     end else begin
       if (ecc_corr) corr_seen++;
       if (ecc_uncorr) uncorr_seen++;
@@ -957,7 +964,7 @@ module tb_rm;
              frames_done, cuts, no_frames);
     $display("tb_rm: status offered %0d cycles after the last beat", offer_latency);
     $display(
-        "tb_rm: %0d whole frames and %0d jobs without a frame shown behind a status, %0d of those offered past the previous offer plus %0d, by up to %0d cycles",
+        "tb_rm: %0d whole frames shown behind a status, %0d jobs without a frame behind a held status, %0d of those offered past the previous offer plus %0d, by up to %0d cycles",
         waited_framed, waited_no_frame, waited_excess, offer_latency, excess_max);
     $display("tb_rm: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rm: %0d checks failed", failed);
