@@ -2883,8 +2883,12 @@ encoder model and sends headers and 64-bit codeword beats with random gaps.
 It marks the jobs that it still holds as JOB_ABORTED on a pulse, as fth_enc
 does. The sink takes beats under random TREADY and checks every beat
 against the model's transmitted bits, TLAST, TUSER and stability under
-backpressure. Every status is checked for code, ring index, TAG, order and
-the cycle count.
+backpressure. Every status is checked for code, ring index, TAG and order.
+Its cycle count must equal the show cycle at a free port. Behind another
+status, a whole frame's count ends at its last beat plus the offer latency
+measured at free ports (2 cycles), and other counts must lie between the
+previous offer and the show cycle. A failed header queued behind a whole
+frame must be offered within that latency of the frame's offer.
 
 ============  ==============================================================
 test          content
@@ -2896,6 +2900,8 @@ boundaries    E = 8,192, E = N - 1, N, N + 1, E on each side of 16K/7
 short         one-group frames back to back with longer ones
 failed_hdrs   JOB_ILLEGAL, JOB_AXI_ERROR, JOB_MEM_ERROR, JOB_ABORTED headers
 random        300 random legal jobs, random stalls
+held_status   status READY held low while two frames and one or two failed
+              headers queue, eight rounds
 abort         before the first beat, in mid-frame, after the last beat and
               300 jobs under random pulses
 flips         codeword parity error, single and double frame buffer flips
