@@ -121,7 +121,7 @@ make target              tests
 ``make test-top_main``   selfcheck, al_levels, dci_sizes, random, overlap, illegal,
                          decerr, late_llrs, llr_errors, abort, ingest_rate,
                          ingest_levels, throughput, llr_first_beat
-``make test-top_reset``  reset
+``make test-top_reset``  reset, reset_one_edge
 ``make test-top_perf``   perf_engine_bound, perf_mixed, perf_latency, perf_supply
 ``make test-top_load``   perf_load_contention
 ``make test-top_enc``    the encoder tests of "Encoder path"
@@ -257,6 +257,22 @@ Every group is in ``make test`` and in the coverage run of CI, on seed 1.
        scrub has ended.
      - row 5, reset
      - passes
+   * - ``reset_one_edge``
+     - Resets in which ``i_rst_n`` is low at one edge only. A bound batch of
+       three AL 8 candidates streams at full rate (E = 864 over N = 512, so
+       beats 32 to 53 of each candidate carry repeated LLRs). One reset falls
+       at each edge from the one that would take beat 31 of the middle
+       candidate to six edges past its last beat, 30 resets in all, and the
+       sweep must meet every count of taken beats from 31 to 54. Four more
+       resets fall at random moments of mixed search and encode traffic.
+       After each reset every register must read its reset value, STATUS
+       must read 0x7 until SCRUB_BUSY clears 2,048 cycles after reset, no
+       descriptor may be fetched before then, and a batch of one AL 8 and
+       one AL 1 candidate rung during the scrub must equal the model, as
+       must an encode job after each mixed reset.
+     - "Reset"
+     - passes, every count from 31 to 54 met, 129,703 cycles (plain
+       build)
    * - ``throughput``
      - 64 hypotheses of A = 140 at AL 8 and 16 (N = 512) must finish within
        16,000 cycles of the last LLR. The latency of one such code from its
@@ -317,7 +333,9 @@ Running
 ``test-top_reset`` except ``llr_first_beat``. ``make test-srch_model`` runs the
 model self-test. The plusargs ``+BATCHES`` (random batches, 8 by default),
 ``+INGEST_MIN_PCT`` and ``+MAX_CYCLES`` adjust the random test, the ingest
-threshold and the run watchdog.
+threshold and the run watchdog. ``+ENGINES`` gives the engine count of a
+build with fewer engines, which sets the reset value of ENGINE_EN that
+``reset_one_edge`` expects.
 
 Power-up state
 ~~~~~~~~~~~~~~
@@ -1040,7 +1058,8 @@ enc           CRC, parity-check bits and codewords of every N against the model,
 rm            every UCI vector, every N and mode, the E boundaries, failed
               headers, aborts before, in and after a frame, codeword and frame
               buffer flips, reset in mid-frame, the coded-bit rate
-ras           scrub length, watchdog expiry against the register formula, both
+ras           scrub length, watchdog expiry against the register formula, a
+              result offered before the limit or held across it, both
               frames expiring, quarantine, the last working engine, re-enable,
               GOOD_CLEAR, a frame whose result is held past the end of its
               engine's restart (``late_result``), random traffic against a cycle
@@ -3454,11 +3473,14 @@ M31 stops ``fired_r`` from being set, so fth_ras can name a frame a second
 time. That needs a frame that is still busy after ``i_restart_busy`` falls.
 fth_pe never does this, since its restart waits until every result has been
 taken, but the ports of fth_ras do not rule it out, and eqy finds the
-``fired_r`` registers of the mutant not equivalent. The ``late_result`` case
-of ``make test-ras`` kills it. It lets the engine model of engine 3 end its
-restart while the named frame's result is held by READY low for four
-watchdog limits, once for each frame, and checks that the frame is named
-once. The mutant gives a second pulse 36 cycles after the first.
+``fired_r`` registers of the mutant not equivalent. A frame whose result is
+offered does not expire, so the mutant shows only while the named frame has
+no result on the port. The ``late_result`` case of ``make test-ras`` kills it
+in its third run. The engine model of engine 3 ends its restart while the
+other frame's requeue is held on the port by READY low and the result of the
+named frame 1 waits behind it for four watchdog limits, and the case checks
+that the frame is named once. The mutant gives a second pulse 36 cycles after
+the first.
 
 Waivers
 ~~~~~~~
