@@ -25,9 +25,9 @@ endif
 # UNIT TESTBENCHES
 # Each dv/tb/<name>/<name>.mk provides the target test-<name>.
 TESTS := mem vectors model model_proof frz llr pbch csr dma srch_model path path_proof crc crc_proof engine engine_proof srch enc rm ras top_main top_reset
-# Tests that fail today. They run after the others and report, and README
-# lists them. None fails today.
-KNOWN_FAIL :=
+# Tests that fail today. They run after the others and report, and the
+# release notes list them.
+KNOWN_FAIL := rm_chain
 
 -include $(wildcard dv/tb/*/*.mk)
 -include dv/coverage/coverage.mk

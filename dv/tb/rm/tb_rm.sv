@@ -109,12 +109,19 @@ module tb_rm;
   // status offers, in i_now cycles
   longint offer_latency = -1;  // last beat taken to status offer
   longint prev_offer = -1;
+  longint prev_shown = -1;
+  longint prev_taken = -1;  // the previous status left the port
   bit prev_full_frame = 1'b0;
-  bit prev_waited = 1'b0;  // the previous status showed after its offer
+  bit prev_failed_header = 1'b0;
+  string prev_name = "";
+  longint frame_offer = -1;  // whole frame two statuses back
   int waited_framed = 0;
   int waited_no_frame = 0;
   int waited_excess = 0;
   longint excess_max = 0;
+  bit chain_strict = 1'b0;
+  int chain_late = 0;
+  longint chain_late_max = 0;
 
   // SCOREBOARD
   function automatic void on_take(rm_job job);
@@ -185,11 +192,11 @@ module tb_rm;
     job.beats_seen++;
   endfunction
 
-  // A status that shows at a free port was offered in that cycle. Behind
-  // another status, a whole frame's offer still follows its last beat by the
-  // measured latency, and other offers are only bounded. A job without a
-  // frame follows the offer of the status ahead, not its show, so its count
-  // is also checked when it shows at a free port.
+  // A status that shows at a free port was offered in that cycle, unless it
+  // belongs to a job without a frame and the status ahead left the port after
+  // its own offer. Such a job follows the offer ahead, not the show, so it is
+  // bounded like a status shown behind another. A whole frame behind another
+  // status still follows its last beat by the measured latency.
   function automatic void on_status(fth_status_t status, bit port_busy);
     rm_job       job;
     fth_status_t expected;
@@ -199,6 +206,8 @@ module tb_rm;
     longint      last_accept;
     longint      offer;
     bit          full_frame;
+    bit          no_frame;
+    bit          queued;
     if (taken_q.size() == 0) begin
       check(1'b0, "status with no job");
       return;
@@ -217,7 +226,9 @@ module tb_rm;
     accept      = longint'(job.accept_cycle);
     last_accept = job.last_accept_cycle - offset;
     full_frame  = (job.expect_code == JOB_OK);
-    if (!port_busy) begin
+    no_frame    = (job.beats_seen == 0);
+    queued      = port_busy || (no_frame && prev_taken > prev_offer);
+    if (!queued) begin
       offer = shown;
       if (full_frame) begin
         if (offer_latency < 0) offer_latency = shown - last_accept;
@@ -247,7 +258,7 @@ module tb_rm;
     end
 
     // jobs without a frame behind a held status
-    if (job.beats_seen == 0 && (port_busy || prev_waited)) begin
+    if (no_frame && queued) begin
       longint excess;
       excess = offer - (prev_offer + offer_latency);
       waited_no_frame++;
@@ -267,9 +278,39 @@ module tb_rm;
               ));
       end
     end
-    prev_offer      = offer;
-    prev_full_frame = full_frame;
-    prev_waited     = (offer < shown);
+
+    // two failed headers behind a whole frame
+    // Both were taken before the frame's offer, so the second one waits in
+    // the unit and must be offered the latency after the first. fth_rm misses
+    // this when the first waited for the port, because the second then reaches
+    // the drain late and part of that wait is counted. That known limit is
+    // counted here and fails only in the held_chain run.
+    if (job.code != JOB_OK && prev_failed_header && frame_offer >= 0 &&
+        job.take_cycle - offset < frame_offer) begin
+      longint excess;
+      excess = offer - (prev_offer + offer_latency);
+      if (excess > 0 && !chain_strict && prev_shown > prev_offer) begin
+        chain_late++;
+        if (excess > chain_late_max) chain_late_max = excess;
+      end else begin
+        check(excess <= 0, $sformatf(
+              "%s status cycles %0d, expected %0d: offered %0d cycles after %s ahead, which showed %0d cycles after its offer",
+              job.name,
+              status.cycles,
+              prev_offer + offer_latency - accept,
+              offer - prev_offer,
+              prev_name,
+              prev_shown - prev_offer
+              ));
+      end
+    end
+
+    frame_offer        = prev_full_frame ? prev_offer : -1;
+    prev_offer         = offer;
+    prev_shown         = shown;
+    prev_full_frame    = full_frame;
+    prev_failed_header = (job.code != JOB_OK);
+    prev_name          = job.name;
 
     check(status == expected, $sformatf(
           "%s status ring %0d code %0d tag %0d cycles %0d, expected ring %0d code %0d tag %0d cycles %0d",
@@ -334,8 +375,11 @@ module tb_rm;
       stat_hold = 1'b0;
       stat_shown = 1'b0;
       prev_offer = -1;
+      prev_shown = -1;
+      prev_taken = -1;
       prev_full_frame = 1'b0;
-      prev_waited = 1'b0;
+      prev_failed_header = 1'b0;
+      frame_offer = -1;
     end else begin
       if (ecc_corr) corr_seen++;
       if (ecc_uncorr) uncorr_seen++;
@@ -370,6 +414,7 @@ module tb_rm;
       if (estat_valid) begin
         if (stat_hold) check(stat_prev == estat, "status changed under backpressure");
         else on_status(estat, stat_shown);
+        if (estat_ready) prev_taken = longint'(now);
       end
       stat_hold  = estat_valid && !estat_ready;
       stat_shown = estat_valid;
@@ -588,6 +633,60 @@ module tb_rm;
     addr = (int'(u_dut.u_fbuf.rd_ptr_r) + int'(u_dut.u_fbuf.used_r) - 2) % FB_DEPTH;
   endtask
 
+  // Status READY stays low while two frames and a run of failed headers
+  // queue, so every failed header but the first waits behind another one.
+  task automatic held_chain();
+    rm_job job;
+    ready_pct   = 100;
+    src_gap_pct = 0;
+    for (int round = 0; round < 4; round++) begin
+      int waited;
+      int hold;
+      stat_ready_pct = 0;
+      add(short_job("chain_first"));
+      job = short_job("chain_second");
+      add(job);
+      add(failed_job(JOB_ILLEGAL, "chain_illegal"));
+      add(failed_job(JOB_AXI_ERROR, "chain_axi_error"));
+      if (round % 2 == 1) add(failed_job(JOB_ILLEGAL, "chain_illegal_last"));
+      waited = 0;
+      while ((job.last_accept_cycle < 0 || taken_q.size() > 0 && src_q.size() > 0) &&
+             waited < TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(job.last_accept_cycle >= 0,
+            "chain_second: last beat never taken with the status port held");
+      hold = $urandom_range(4, 60);
+      $display(
+          "tb_rm: held_chain round %0d: frames, then %0d failed headers, READY low for %0d more cycles",
+          round, (round % 2 == 1) ? 3 : 2, hold);
+      wait_cycles(hold);
+      stat_ready_pct = (round < 2) ? 100 : 30;
+      wait_done("held_chain");
+    end
+    stat_ready_pct = 70;
+    ready_pct      = 70;
+    src_gap_pct    = 20;
+  endtask
+
+  function automatic void finish_run();
+    $display("tb_rm: %0d statuses, %0d full frames, %0d cut, %0d without a frame", statuses,
+             frames_done, cuts, no_frames);
+    $display("tb_rm: status offered %0d cycles after the last beat", offer_latency);
+    $display(
+        "tb_rm: %0d whole frames shown behind a status, %0d jobs without a frame behind a held status, %0d of those offered past the previous offer plus %0d, by up to %0d cycles",
+        waited_framed, waited_no_frame, waited_excess, offer_latency, excess_max);
+    if (!chain_strict) begin
+      $display(
+          "tb_rm: %0d failed headers offered late behind a failed header that waited, by up to %0d cycles (known limit, not failed)",
+          chain_late, chain_late_max);
+    end
+    $display("tb_rm: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_rm: %0d checks failed", failed);
+    $finish;
+  endfunction
+
   // TESTS
   string vector_dir;
   int    before_pass;
@@ -634,6 +733,16 @@ module tb_rm;
           "header taken in cycle %0d, reset ended in cycle %0d", header_take_cycle, release_cycle));
     wait_done("first");
     report_test("first_cycle", before_pass, before_fail);
+
+    // runs of failed headers behind a held status, alone
+    if ($test$plusargs("held_chain")) begin
+      chain_strict = 1'b1;
+      before_pass  = passed;
+      before_fail  = failed;
+      held_chain();
+      report_test("held_chain", before_pass, before_fail);
+      finish_run();
+    end
 
     // vectors
     before_pass = passed;
@@ -960,15 +1069,7 @@ module tb_rm;
     $display("tb_rm: N = %0d, E = 8192: %0d cycles from header to last beat, first beat after %0d",
              job.n, job.last_accept_cycle - job.take_cycle, job.first_beat_cycle - job.take_cycle);
 
-    $display("tb_rm: %0d statuses, %0d full frames, %0d cut, %0d without a frame", statuses,
-             frames_done, cuts, no_frames);
-    $display("tb_rm: status offered %0d cycles after the last beat", offer_latency);
-    $display(
-        "tb_rm: %0d whole frames shown behind a status, %0d jobs without a frame behind a held status, %0d of those offered past the previous offer plus %0d, by up to %0d cycles",
-        waited_framed, waited_no_frame, waited_excess, offer_latency, excess_max);
-    $display("tb_rm: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_rm: %0d checks failed", failed);
-    $finish;
+    finish_run();
   end
 
   initial begin
