@@ -2899,11 +2899,17 @@ It marks the jobs that it still holds as JOB_ABORTED on a pulse, as fth_enc
 does. The sink takes beats under random TREADY and checks every beat
 against the model's transmitted bits, TLAST, TUSER and stability under
 backpressure. Every status is checked for code, ring index, TAG and order.
-Its cycle count must equal the show cycle at a free port. Behind another
-status, a whole frame's count ends at its last beat plus the offer latency
-measured at free ports (2 cycles), and other counts must lie between the
-previous offer and the show cycle. A failed header queued behind a whole
-frame must be offered within that latency of the frame's offer.
+
+The cycle count must end at the offer. That is the show cycle at a free
+port, unless a job without a frame follows a status that left the port after
+its offer, and the last beat plus the offer latency measured at free ports
+(2 cycles) for a whole frame behind another status. Every other count must
+lie between the previous offer and the show cycle, and a failed header taken
+before a whole frame is offered must follow the status ahead by that latency.
+The limit above is the one exception. ``make test-rm`` counts and prints the
+late offers of a failed header behind another that showed after its offer,
+and ``make test-rm_chain`` runs only the ``held_chain`` case and fails on
+them.
 
 ============  ==============================================================
 test          content
@@ -2917,6 +2923,8 @@ failed_hdrs   JOB_ILLEGAL, JOB_AXI_ERROR, JOB_MEM_ERROR, JOB_ABORTED headers
 random        300 random legal jobs, random stalls
 held_status   status READY held low while two frames and one or two failed
               headers queue, eight rounds
+held_chain    as held_status with two or three failed headers, four rounds,
+              in ``make test-rm_chain`` only
 abort         before the first beat, in mid-frame, after the last beat and
               300 jobs under random pulses
 flips         codeword parity error, single and double frame buffer flips

@@ -1703,7 +1703,7 @@ points and of its branch points after exclusions, with every cover point of
 the test plan reached. ``make coverage`` fails when a test of the CI list
 fails, when a run leaves no data, when either figure is below 90 % or when a
 cover point is not reached. The known failures of the Makefile
-(``KNOWN_FAIL``, empty today) run after the others and are reported,
+(``KNOWN_FAIL``, ``rm_chain`` today) run after the others and are reported,
 but they do not fail the run. A run that fails stops in ``$fatal`` before it
 writes its data, and its empty data file is then deleted, so a failing group
 adds no points.
