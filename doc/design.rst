@@ -2898,8 +2898,18 @@ encoder model and sends headers and 64-bit codeword beats with random gaps.
 It marks the jobs that it still holds as JOB_ABORTED on a pulse, as fth_enc
 does. The sink takes beats under random TREADY and checks every beat
 against the model's transmitted bits, TLAST, TUSER and stability under
-backpressure. Every status is checked for code, ring index, TAG, order and
-the cycle count.
+backpressure. Every status is checked for code, ring index, TAG and order.
+
+The cycle count must end at the offer. That is the show cycle at a free
+port, unless a job without a frame follows a status that left the port after
+its offer, and the last beat plus the offer latency measured at free ports
+(2 cycles) for a whole frame behind another status. Every other count must
+lie between the previous offer and the show cycle, and a failed header taken
+before a whole frame is offered must follow the status ahead by that latency.
+The limit above is the one exception. ``make test-rm`` counts and prints the
+late offers of a failed header behind another that showed after its offer,
+and ``make test-rm_chain`` runs only the ``held_chain`` case and fails on
+them.
 
 ============  ==============================================================
 test          content
@@ -2911,6 +2921,10 @@ boundaries    E = 8,192, E = N - 1, N, N + 1, E on each side of 16K/7
 short         one-group frames back to back with longer ones
 failed_hdrs   JOB_ILLEGAL, JOB_AXI_ERROR, JOB_MEM_ERROR, JOB_ABORTED headers
 random        300 random legal jobs, random stalls
+held_status   status READY held low while two frames and one or two failed
+              headers queue, eight rounds
+held_chain    as held_status with two or three failed headers, four rounds,
+              in ``make test-rm_chain`` only
 abort         before the first beat, in mid-frame, after the last beat and
               300 jobs under random pulses
 flips         codeword parity error, single and double frame buffer flips
