@@ -357,8 +357,9 @@ The status cycle count of an encode job without a frame can include a wait
 for status ring space, which the specification excludes (Fathom-SCL
 interface specification, "Encode jobs"). This happens when the job is queued
 in the rate matcher behind another job without a frame whose status waited,
-and the count is then too high by up to that wait. ``make test-rm_chain`` fails on it (the
-``held_chain`` case), and ``make test-rm`` counts such cases without failing.
+and the count is then too high by up to that wait. ``make test-rm_chain``
+fails on it (the ``held_chain`` case), and ``make test-rm`` counts such
+cases without failing.
 
 None of these changes a result.
 

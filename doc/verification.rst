@@ -1018,10 +1018,11 @@ through internal signals of fth_crc and fth_pe (``crc_started``,
 Running
 ^^^^^^^
 
-``make test-top_ras`` runs the eleven tests in one ``tb_top`` run. The
+``make test-top_ras`` runs the fourteen tests in one ``tb_top`` run. The
 plusarg ``+RAS_ROUNDS`` sets the soak length (16 by default). The whole group
-runs about 320,000 cycles on seed 1 (161 seconds of wall time on a loaded
-machine), of which ``ras_close_walk`` takes about 63,000.
+runs about 590,000 cycles on seed 1 (200 seconds of wall time in the plain
+build beside a layout run), of which ``ras_wdog_result`` takes about 155,000
+and ``ras_close_walk`` about 63,000.
 
 Unit testbenches
 ----------------
