@@ -4088,103 +4088,106 @@ the clock tree of the whole block, which no run builds.
 Results
 ~~~~~~~
 
-Each row is from ``make pnr DESIGN=<run>``, and every finished run passes
-``syn/check_layout.py``. The runs took RTL whose logic is that of their
-modules as they stand, and ``fth_pe_prog`` includes the entry reset of its
-queues. The machine ran
-other jobs at the same time, with a load average of 20 to 40 on eight cores,
-so the run times are several times those of an idle machine. The run time is
-the sum of the flow's steps. The area is the LEF area of the cells and
-macros, and the utilization is that area over the core.
+Each row of the first table is from ``make pnr DESIGN=<run>`` with the
+constraints and config of this release, on RTL whose logic is that of its
+modules as they stand, and every row passes ``syn/check_layout.py``. Tests
+ran beside the runs, with a load average of 7 to 15 on eight cores. The run
+time is the sum of the flow's steps. The area is the LEF area of the cells
+and macros, and the utilization is that area over the core.
 
-==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
+==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  =========
 run             cells   area       util.   macros  WC setup   WC hold    BC setup   BC hold    DRC  run time
                         (um2)
-==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
-fth_ras         5,533   708.0      40.7 %  0       +1.121 ns  +0.030 ns  +1.562 ns  +0.054 ns  0    1 h 20 min
-fth_path        29,353  3,564.4    41.7 %  0       +0.721 ns  +0.039 ns  +1.073 ns  +0.051 ns  0    2 h 8 min
-fth_llr_ingest  5,462   754.3      42.4 %  0       +0.068 ns  +0.025 ns  +0.689 ns  +0.050 ns  0    18 min
-fth_llr_bank    1,483   2,974.2    30.4 %  1       +0.887 ns  +0.077 ns  +1.296 ns  +0.047 ns  0    9 min
-fth_pe_seq      3,694   443.3      49.7 %  0       +0.693 ns  +0.015 ns  +1.002 ns  +0.041 ns  0    11 min
-fth_pe_restart  2,050   267.4      48.1 %  0       +1.056 ns  +0.038 ns  +1.177 ns  +0.050 ns  0    9 min
-fth_llr_stage   3,615   861.3      44.1 %  3       +0.840 ns  +0.013 ns  +1.276 ns  +0.018 ns  0    14 min
-fth_pe_ports    1,599   139.6      21.5 %  0       +0.673 ns  +0.096 ns  +0.992 ns  +0.059 ns  0    6 min
-fth_pe_bits     10,061  7,354.8    41.0 %  4       +0.605 ns  +0.073 ns  +1.490 ns  +0.032 ns  0    1 h 44 min
-fth_csr         25,393  3,600.4    41.7 %  0       +0.616 ns  +0.053 ns  +0.978 ns  +0.052 ns  0    2 h 28 min
-fth_pe_prog     8,510   1,085.9    40.7 %  0       +0.696 ns  +0.035 ns  +1.157 ns  +0.055 ns  0    56 min
-fth_enc_crc     5,458   702.8      40.4 %  0       +1.380 ns  +0.017 ns  +1.647 ns  +0.043 ns  0    1 h 0 min
-==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  ===========
+==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  =========
+fth_pe_ports    1,700   147.0      22.6 %  0       +0.666 ns  +0.065 ns  +0.986 ns  +0.015 ns  0    5 min
+fth_llr_bank    1,483   2,974.2    30.4 %  1       +0.887 ns  +0.077 ns  +1.296 ns  +0.009 ns  0    7 min
+fth_pe_seq      4,083   471.6      52.9 %  0       +0.684 ns  +0.032 ns  +0.995 ns  +0.013 ns  0    6 min
+fth_llr_stage   3,884   880.9      45.1 %  3       +0.846 ns  +0.036 ns  +1.285 ns  +0.010 ns  0    7 min
+fth_llr_ingest  5,670   769.4      43.3 %  0       +0.066 ns  +0.031 ns  +0.689 ns  +0.009 ns  0    12 min
+fth_enc_crc     5,601   713.2      41.0 %  0       +1.375 ns  +0.043 ns  +1.640 ns  +0.024 ns  0    11 min
+fth_pe_restart  2,232   285.4      51.0 %  0       +1.034 ns  +0.040 ns  +1.154 ns  +0.013 ns  0    5 min
+fth_ras         5,595   716.9      40.8 %  0       +1.089 ns  +0.041 ns  +1.551 ns  +0.012 ns  0    6 min
+fth_rm_drain    2,732   339.0      46.3 %  0       +0.932 ns  +0.030 ns  +1.127 ns  +0.016 ns  0    3 min
+fth_pe_prog     8,529   1,071.4    40.9 %  0       +0.623 ns  +0.046 ns  +1.127 ns  +0.008 ns  0    13 min
+==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  =========
 
 ==============  ==========================================  ==========================================
-run             worst setup path                            worst hold path
+run             worst setup path                            worst hold path at WC
 ==============  ==========================================  ==========================================
-fth_ras         ``i_wdog_scale`` to the watchdog limit      ``i_rst_n`` to ``engine_en_r`` at WC, the
-                registers, both corners                     reset timed as data
-fth_path        an ancestor register of the split           ``i_node_mag`` into a candidate magnitude
-                candidates to ``s1_lt_r`` at WC,            register at WC, the hold loop of
-                ``i_node_frame`` to ``o_node_ready`` at BC  ``s1_lt_r`` at BC
-fth_llr_ingest  ``i_beat`` to ``o_wr``, both corners        not recorded
-fth_llr_bank    a macro read to ``o_rdata`` or              a port into a register, a register onto
-                ``o_err_uncorr``                            itself or a register into a macro input
-fth_llr_stage   a register-file read to ``o_rdata`` or      as fth_llr_bank
-                ``o_err_uncorr``
-fth_pe_seq      ``i_instr`` to ``o_beat``                   as fth_llr_bank
-fth_pe_restart  ``i_restart_valid`` to ``o_dp_disp_valid``  as fth_llr_bank
-fth_pe_ports    ``i_frame_res_valid`` to ``o_res``          as fth_llr_bank
-fth_pe_bits     a bit-memory macro read to ``bits_r``,      ``i_init`` into a data register at WC, a
-                both corners                                scrub address register into a macro
-                                                            address at BC
-fth_csr         the ERRLOG_POP write from ``i_paddr`` to    ``i_pwdata`` into a register at WC, an
-                the grant of the error ports                error log entry onto itself at BC
-                (``o_log_ready``), both corners
-fth_pe_prog     the head pointer of the program word queue  ``i_stop`` into ``parsing_r`` at WC, a
-                to ``o_crc_entry`` at WC, ``i_crc_ready``   queue entry onto itself at BC
-                to ``o_crc_valid`` at BC
-fth_enc_crc     a shift register to the aligned payload at  ``i_shift`` into ``shift_r`` at WC, the
-                WC, ``o_done`` to ``o_wdata_even`` at BC    last-beat flag into ``o_done`` at BC
+fth_pe_ports    ``i_frame_res_valid`` to ``o_res``          ``i_frame_disp`` to ``o_load_req``
+fth_llr_bank    a macro read to ``o_rdata``                 ``i_en`` into the read valid register
+fth_pe_seq      ``i_instr`` to ``o_beat``                   ``i_header_syndrome`` into its register
+fth_llr_stage   a register-file read to ``o_err_uncorr``    ``i_wr`` into the first write register
+fth_llr_ingest  ``i_beat`` to ``o_wr``                      ``i_batch`` into the level register
+fth_enc_crc     a shift register to the aligned payload at  ``i_shift`` into ``shift_r``
+                WC, ``o_done`` to ``o_wdata_even`` at BC
+fth_pe_restart  ``i_restart_valid`` to ``o_res_valid``      ``i_busy`` into the owed-result register
+fth_ras         ``i_wdog_scale`` to the watchdog limit      ``i_frame_busy`` into an elapsed-cycle
+                registers                                   register
+fth_rm_drain    ``i_cb_tready`` to ``o_word_pop``           ``i_now`` into the header cycle register
+fth_pe_prog     the head pointer of the program word queue  ``i_start`` into the streaming flag
+                to ``o_crc_valid`` at WC, ``i_rst_n`` to
+                ``o_word_ready`` at BC
 ==============  ==========================================  ==========================================
 
+- At BC the worst hold path of every run is a flop that drives an output
+  port, which the minimum output delay asks to hold for 130 ps. The hold
+  buffers that the flow adds meet it with 8 to 24 ps to spare. At WC the
+  worst hold paths start at input ports.
 - The worst setup path of fth_llr_ingest runs through the unit from port to
   port, so it has half the period under the port budget, and placement takes
-  all but 0.068 ns of its 0.322 ns. In fth_llr the beat comes from the skid
+  all but 0.066 ns of its 0.322 ns. In fth_llr the beat comes from the skid
   register and the write goes to a staging register, so the path has more
   room inside the unit than in this run.
-- fth_ras, fth_pe_prog and fth_enc_crc were resumed from the global route
-  with ``LAYOUT_RESUME=1`` after their first detailed routing ran out of
-  memory. The run times of fth_ras and fth_pe_prog count the resumed
-  routing only.
-- Peak memory was 9.5 GB for fth_path, 8.6 GB for fth_csr, 5.7 GB for
-  fth_pe_bits, 3.9 GB for fth_pe_prog, 2.6 GB for fth_enc_crc and 1.6 to
-  2.4 GB for each of the smaller runs, nearly all of it in detailed routing.
-  fth_csr needed four passes of detailed routing.
+- Peak memory was 4.0 GB for fth_pe_prog and 1.9 to 3.2 GB for each of the
+  other runs, nearly all of it in detailed routing.
+
+These runs passed ``syn/check_layout.py`` under the earlier port
+constraints, with a minimum output delay of +0.05 of the period and no hold
+margin, which checked no hold at the outputs. They have not been run under
+the current constraints, so their hold across a run boundary is not signed
+off. We list them as misses with these figures as their best:
+
+==============  ======  =========  ======  =========  =========  =========  =========  ===
+run             cells   area       util.   WC setup   WC hold    BC setup   BC hold    DRC
+                        (um2)
+==============  ======  =========  ======  =========  =========  =========  =========  ===
+fth_path        29,353  3,564.4    41.7 %  +0.721 ns  +0.039 ns  +1.073 ns  +0.051 ns  0
+fth_pe_bits     10,061  7,354.8    41.0 %  +0.605 ns  +0.073 ns  +1.490 ns  +0.032 ns  0
+fth_csr         25,393  3,600.4    41.7 %  +0.616 ns  +0.053 ns  +0.978 ns  +0.052 ns  0
+==============  ======  =========  ======  =========  =========  =========  =========  ===
+
+Their peak memory was 9.5 GB for fth_path, 8.6 GB for fth_csr and 5.7 GB
+for fth_pe_bits.
 
 These runs have not finished and have no figures of the routed design:
 
-- ``fth_pe_leaf`` ran twice, on the RTL of its synthesis row above, and is
-  listed as a miss. Both runs reached detailed routing, which needs about
-  14 GB here. One was stopped by hand halfway through the first pass on a
-  loaded machine, and the kernel ended the other for lack of memory at 20 %
-  of the first pass. After global routing and its repairs the better run met
-  setup with +0.006 ns (16 endpoints on the leaf keys and statistics failed
-  by up to 0.045 ns before the repair) and hold with +0.048 ns, with 64,017
-  cells in 7,682 um2 at 43 % utilization, 4,180 of them hold buffers from
-  clock tree synthesis. The leaf sort therefore has no DRC count or corner
-  report.
-- ``fth_crc_buf`` ran twice and is listed as a miss. Both runs were stopped
-  by hand in detailed routing to free memory for the gate-level tests. After
-  global routing the better run met setup and hold (+0.936 ns and +0.024 ns
-  over both corners, 17,947 cells in 2,130 um2, 39.7 % utilization). Both
-  left more violations in the first passes of detailed routing than other
-  runs of its size (6,231 at 60 % of the first pass, about 9,000 in the
-  second pass), and neither has a DRC count or corner report.
-- ``fth_pe_ptr`` (with H) and ``fth_dma`` have had one start each, and
+- ``fth_pe_leaf`` ran twice, on the RTL of its synthesis row above and under
+  the earlier port constraints, and is listed as a miss. Both runs reached
+  detailed routing, which needs about 14 GB here. One was stopped by hand
+  halfway through the first pass on a loaded machine, and the kernel ended
+  the other for lack of memory at 20 % of the first pass. After global
+  routing and its repairs the better run met setup with +0.006 ns (16
+  endpoints on the leaf keys and statistics failed by up to 0.045 ns before
+  the repair) and hold with +0.048 ns, with 64,017 cells in 7,682 um2 at
+  43 % utilization, 4,180 of them hold buffers from clock tree synthesis.
+  The leaf sort therefore has no DRC count or corner report.
+- ``fth_crc_buf`` ran twice under the earlier port constraints and is listed
+  as a miss. Both runs were stopped by hand in detailed routing to free
+  memory for the gate-level tests. After global routing the better run met
+  setup and hold (+0.936 ns and +0.024 ns over both corners, 17,947 cells in
+  2,130 um2, 39.7 % utilization). Both left more violations in the first
+  passes of detailed routing than other runs of its size (6,231 at 60 % of
+  the first pass, about 9,000 in the second pass), and neither has a DRC
+  count or corner report.
+- ``fth_pe_ptr`` and ``fth_dma`` have had one start each, and
   ``fth_enc_ins`` two, the first ended by the kernel for lack of memory.
-  None of them finished before the jobs of its session ended.
+  None of them finished.
 
 The runs of ``fth_pe_wide_mem``, ``fth_pe_psum_s8``, ``fth_pe_psum_s7``,
 ``fth_crc_proof``, ``fth_pe_frame_proof``, ``fth_pe_core_proof``,
 ``fth_llr_load_window4``, ``fth_pe_decide``, ``fth_pe_array``,
-``fth_enc_xform`` and of the submodules of fth_frz, fth_srch and fth_rm have
-not been started. A run of 25,000 to 30,000 cells needs 9 to 10 GB in
-detailed routing, and only one such run fits beside other work on this
-machine.
+``fth_enc_xform``, of the submodules of fth_frz and fth_srch, and of the
+submodules of fth_rm other than ``fth_rm_drain`` have not been started. A
+run of 25,000 to 30,000 cells needs 9 to 10 GB in detailed routing, and only
+one such run fits beside other work on this machine.
