@@ -3419,7 +3419,8 @@ i_clk         2.604 ns period, written as 2604 because the ASAP7 Liberty
               files count picoseconds
 input delay   max 0.25 of the period (651 ps), min 0.05 (130 ps), on every
               input except i_clk
-output delay  max 0.25 of the period, min 0.05, on every output
+output delay  max 0.25 of the period, min -0.05 (each output holds for
+              130 ps after the edge), on every output
 ============  ==============================================================
 
 The SDC has no timing exception. A unit may use three quarters of the cycle
@@ -3561,7 +3562,7 @@ The rows were measured on these RTL versions:
 - fth_csr with PRDATA and PSLVERR on flops. Its worst path is an
   ERRLOG_POP write, which frees a log slot in the same cycle and so reaches
   the grant of the error ports.
-- fth_pe on the current engine RTL, with the entries of fth_crc_buf
+- fth_pe on the RTL before the watchdog and encode status mends, with the entries of fth_crc_buf
   cleared at reset and the CRC lanes of fth_pe_prog gated by the live head
   word. Of its 494 endpoints under 0.3 ns, 369 are the slot reference
   counts ``count_r`` of fth_pe_ptr, 93 stage LLR chunk flops of
@@ -3572,7 +3573,7 @@ The rows were measured on these RTL versions:
   changes cost no timing.
 - fth_pbch on the current RTL. It is a unit of PBCH combining that fth_top
   does not instantiate, synthesized alone and not laid out yet.
-- fth_top on the current RTL with four engines, joined with the fth_pe
+- fth_top on the RTL before the watchdog and encode status mends with four engines, joined with the fth_pe
   netlist of the row above. The row counts the joined netlist, four engines
   included. Every one of its 1,976 endpoints under 0.3 ns lies inside an
   engine, the 494 of the fth_pe row in each of the four. The run time
@@ -3582,7 +3583,7 @@ The rows were measured on these RTL versions:
 - fth_top_e1 on the RTL with timing register H and the registered APB read,
   before the entry reset of the engine's queues. The shell synthesis took
   51 min 36 s beside the engine run, and the timing step, run on its own
-  with the target's script, about 3 minutes. The netlist of the current RTL
+  with the target's script, about 3 minutes. The netlist of the RTL before the watchdog and encode status mends
   for the gate-level tests was made without the timing step (``make synth
   DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s), so it gives no figures.
 
@@ -3932,8 +3933,10 @@ DESIGN="fth_pe_wide_mem fth_pe_leaf fth_pe_proof fth_crc_buf"`` on the engine
 RTL before timing register H. The rows of ``fth_pe_ptr`` and
 ``fth_pe_prog`` are from ``make synth DESIGN="fth_pe_ptr fth_pe_prog"`` with
 H, before the entry reset of the engine's queues. The row of
-``fth_pe_psum`` is from before its split into stage modules. The others are
-from runs on the RTL as it stands, in which each run was named in turn.
+``fth_pe_psum`` is from before its split into stage modules, and that of
+``fth_pe_restart`` from before it held back a result of a named frame. The
+others are from runs on the RTL as it stands, in which each run was named
+in turn.
 There is no row for the submodules of fth_srch and fth_rm, nor for
 ``fth_enc_crc`` and ``fth_enc_ins``.
 

@@ -93,19 +93,25 @@ make target                    CI     last result
                                       steps
 ``make formal-srch-faults``    no     every planted fault caught but F1, which
                                       the take proof shows equivalent
-``make synth``                 no     every unit meets 384 MHz at WC before
+``make synth``                 no     every unit met 384 MHz at WC before
                                       placement, fth_top with four engines
-                                      included (+0.158 ns, 3,579,566 cells)
-``make pnr``                   no     twelve runs pass, the others have not
-                                      finished (see Known issues)
-``make netlist-reset``         no     passed on the ``fth_top_e1`` netlist of
-                                      the current RTL (3,072 cycles, SCRUB_BUSY
-                                      0 at cycle 2,053, 668 s) and on that of
-                                      the RTL before the two X changes
-``make netlist-test``          no     FAILED on the ``fth_top_e1`` netlist of
-                                      the current RTL and on that of the RTL
-                                      before the two X changes (see Known
-                                      issues)
+                                      included (+0.158 ns, 3,579,566 cells),
+                                      on the RTL before the watchdog and
+                                      encode status mends. fth_ras and fth_rm
+                                      again on the current RTL
+``make pnr``                   no     ten runs pass under the current port
+                                      constraints, the others have not been
+                                      run under them or have not finished
+                                      (see Known issues)
+``make netlist-reset``         no     passed on the latest ``fth_top_e1``
+                                      netlist, of the RTL before the watchdog
+                                      and encode status mends (3,072 cycles,
+                                      SCRUB_BUSY 0 at cycle 2,053, 668 s), and
+                                      on that of the RTL before the two X
+                                      changes
+``make netlist-test``          no     FAILED on the latest ``fth_top_e1``
+                                      netlist and on that of the RTL before
+                                      the two X changes (see Known issues)
 ``make netlist-rtl``           no     passed on the RTL before the engine's head
                                       registers and the registered APB read
 ``make netlist-random``        no     not run to a result. The flat fth_top
@@ -211,8 +217,8 @@ lane's data unless the head word is live. ``make test-engine`` and ``make
 test-crc`` pass after the change (Fathom-SCL verification, "Gate-level
 tests").
 
-The replay on the netlist of the current RTL (``make synth
-DESIGN=fth_top_e1 SYNTH_TIMING=0``) fails earlier and elsewhere. AWVALID is
+The replay on the latest netlist (``make synth DESIGN=fth_top_e1
+SYNTH_TIMING=0``), made from the RTL before the watchdog and encode status mends of fth_pe_restart, fth_ras and fth_rm_drain, fails earlier and elsewhere. AWVALID is
 X from cycle 2,204, WVALID from 2,205 and CB TVALID from 2,209, while the
 coded-bit frame of the encode job is formed, with 5,087 mismatches in 3,889
 compared cycles (995 s in Icarus). The earlier netlists of the same encoder
@@ -255,9 +261,13 @@ no error reported. No design fault of this kind is known.
 Engine timing margin
 ~~~~~~~~~~~~~~~~~~~~
 
-fth_top with four engines meets 384 MHz at WC before placement with
+fth_top with four engines met 384 MHz at WC before placement with
 +0.158 ns and no failing endpoint (``make synth DESIGN="fth_pe fth_top"``,
-3,579,566 cells, 120 macros). Its 1,976 endpoints under 0.3 ns all lie
+3,579,566 cells, 120 macros), on the RTL before the watchdog and encode
+status mends. The mends add a frame compare and a gate to the result port
+of fth_pe_restart and change fth_ras and fth_rm_drain, whose layout runs
+pass on the current RTL, and the four-engine synthesis has not been run
+again on it. Its 1,976 endpoints under 0.3 ns all lie
 inside the engines, 494 in each. Most end at the slot reference counts of
 fth_pe_ptr and start at the ancestor register of fth_path, and the rest end
 at stage LLR chunk flops and at the write data of the bit-memory macros.
@@ -268,28 +278,28 @@ full-chip layout. The engine's own layout runs cover its parts only
 Layout
 ~~~~~~
 
-Layout (``make pnr``) is unfinished. Twelve runs are finished and pass. The
-leaf statistics and eight-key sort (``fth_pe_leaf``, 56,809 cells at list
-size 8) ran twice and both runs reached detailed routing with setup and hold
-met after global routing (best +0.006 ns setup and +0.048 ns hold at WC,
-64,017 cells, 43 % utilization), but neither finished, for load and then
-memory, so the leaf sort has no DRC count or corner report. fth_crc_buf ran
-twice and both runs were stopped in detailed routing to free memory (best
-after global routing +0.936 ns setup and +0.024 ns hold). We list both as
-misses. fth_dma and fth_pe_ptr have had one start each and did not finish.
-The runs of fth_pe_wide_mem, the partial-sum stages 7 and 8, fth_crc_proof,
-the proof-size frame and core, the fth_llr load ports, the engine's decide
-and array modules and the submodules of fth_frz, fth_srch, fth_rm and
-fth_enc but its CRC attach have never finished. A run of 25,000 to 30,000
-cells needs 9 to 10 GB in detailed routing, and only one such run fits
-beside other work here (Fathom-SCL design notes, "Results" under "Layout").
-The runs that hold the engine's partial sums, its stage 7 and 8 macro path,
-its slot allocation and the AXI manager come next, in this order:
-``fth_pe_psum_s8``, ``fth_pe_psum_s7``, ``fth_pe_wide_mem``, ``fth_pe_ptr``
-and ``fth_dma``. None of them ran in the latest round of work, because the
-four-engine synthesis and the gate-level netlists held the machine's memory,
-so each still has the attempts listed above. The new unit fth_pbch (12,875
-cells before placement) has no layout run either.
+Layout (``make pnr``) is unfinished. Ten runs pass under the constraints of
+this release, whose minimum output delay of -0.05 of the period makes each
+run hold its outputs for the 130 ps that its neighbours' inputs assume
+(Fathom-SCL design notes, "Port budget" and "Results" under "Layout").
+fth_path, fth_pe_bits and fth_csr passed under the earlier constraints,
+which checked no hold at the outputs, and have not been run again, so we
+list them as misses with those figures as their best. The leaf statistics
+and eight-key sort (``fth_pe_leaf``, 56,809 cells at list size 8) ran twice
+and both runs reached detailed routing with setup and hold met after global
+routing (best +0.006 ns setup and +0.048 ns hold at WC, 64,017 cells, 43 %
+utilization), but neither finished, for load and then memory, so the leaf
+sort has no DRC count or corner report. fth_crc_buf ran twice and both runs
+were stopped in detailed routing to free memory (best after global routing
++0.936 ns setup and +0.024 ns hold). We list both as misses. fth_dma and
+fth_pe_ptr have had one start each and did not finish. The runs of
+fth_pe_wide_mem, the partial-sum stages 7 and 8, fth_crc_proof, the
+proof-size frame and core, the fth_llr load ports, the engine's decide and
+array modules and the submodules of fth_frz, fth_srch, fth_rm and fth_enc
+but the rate matcher's drain and the CRC attach have never finished. A run
+of 25,000 to 30,000 cells needs 9 to 10 GB in detailed routing, and only one
+such run fits beside other work here. The new unit fth_pbch (12,875 cells
+before placement) has no layout run either.
 
 Some logic has no layout run at its shipped size. The load ports of fth_llr
 (60,791 cells) are laid out with a window of four words, which shortens

@@ -1596,9 +1596,9 @@ Results
 The last replayed netlist was made from the RTL with the entries of the
 program word queue cleared at reset, before the two X changes of "Tracing
 the X" (``make synth DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0``). The netlist of the current RTL (``make synth
-DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s) has been run once in each
-bench.
+SYNTH_TIMING=0``). The latest netlist (``make synth DESIGN=fth_top_e1
+SYNTH_TIMING=0``, 55 min 53 s), of the RTL before the watchdog and encode status mends, has been run once in
+each bench. No netlist of the current RTL has been replayed.
 
 ======================  ====================  ==================================
 target                  design                result
@@ -1618,18 +1618,18 @@ target                  design                result
                                               checked, SCRUB_BUSY 0 at cycle
                                               2,053 after release, 1,435 s,
                                               12 GB peak in the compile
-``make netlist-test``   netlist of the        FAILED: AWVALID X from cycle
-                        current RTL           2,204, WVALID from 2,205, CB
+``make netlist-test``   latest netlist        FAILED: AWVALID X from cycle
+                                              2,204, WVALID from 2,205, CB
                                               TVALID from 2,209, where the RTL
                                               has 0. 5,087 mismatches in 3,889
                                               compared cycles, 995 s in Icarus
-``make netlist-reset``  netlist of the        passed: every control output
-                        current RTL           known in all 3,072 cycles
+``make netlist-reset``  latest netlist        passed: every control output
+                                              known in all 3,072 cycles
                                               checked, SCRUB_BUSY 0 at cycle
                                               2,053 after release, 668 s
 ======================  ====================  ==================================
 
-On the netlist of the current RTL the first X reaches AWVALID at cycle
+On the latest netlist the first X reaches AWVALID at cycle
 2,204, while the coded-bit frame of the encode job is formed. These are
 the cycles and outputs of the first netlist that was ever replayed, whose X
 came from the row banks of fth_enc_xform before they were reset (see
@@ -1709,8 +1709,8 @@ An audit of the RTL along this chain finds every flop group qualified by a
 valid that is reset. The CRC buffer entries and the CRC entry port are the
 only places where an X can pass, and only by gate-level pessimism, which the
 two X changes remove. This explains the X of the last replay without a
-power-up dependence, but the netlist of the current RTL has not been
-replayed to confirm it. ``make test-engine`` (1,283 checks) and ``make
+power-up dependence, but no netlist with the two X changes has been
+replayed clean to confirm it. ``make test-engine`` (1,283 checks) and ``make
 test-crc`` (3,956 checks) pass with them.
 
 Some flops go X in the replay without reaching a port, and the RTL is not

@@ -114,23 +114,27 @@ seed 1.
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
 The synthesis figures of every unit are in the Fathom-SCL design notes
-("Synthesis"). Twelve layout runs are finished, each with every net routed,
-no router DRC violation and positive setup and hold slack at WC and BC
-(`make pnr DESIGN=<run>`). The design notes ("Layout") list them and the
-runs that have not finished.
+("Synthesis"). Ten layout runs pass under the constraints of this release,
+each with every net routed, no router DRC violation and positive setup and
+hold slack at WC and BC (`make pnr DESIGN=<run>`). Every run checks that its
+outputs hold for the 0.05 of the period that its neighbours' inputs assume.
+fth_path, fth_pe_bits and fth_csr passed only under earlier constraints that
+checked no output hold, and are misses. The design notes ("Layout") list the
+runs, the misses and the runs that have not finished.
 
 ### Gate-level tests
 
 The gate-level tests run the netlist of `fth_top_e1` (fth_top with one
-engine). The netlist of the current RTL (`make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0`) has been run in both Icarus benches. The other results
+engine). The latest netlist (`make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`)
+is of the RTL before the watchdog and encode status mends of fth_pe_restart, fth_ras
+and fth_rm_drain, and has been run in both Icarus benches. The other results
 are from the netlist of the RTL before the two X changes of fth_crc_buf and
-fth_pe_prog.
+fth_pe_prog. No netlist of the current RTL has been replayed.
 
 | target | last result |
 |---|---|
-| `make netlist-reset` | passed on the netlist of the current RTL, every control output known in all 3,072 cycles, SCRUB_BUSY 0 at cycle 2,053 (668 s in Icarus), and on the netlist before the two X changes |
-| `make netlist-test` | FAILED on the netlist of the current RTL, AWVALID X from cycle 2,204, WVALID from 2,205 and CB TVALID from 2,209 where the RTL has 0, during the encode job, not traced. FAILED on the netlist before the two X changes, AWVALID X from cycle 2,527 |
+| `make netlist-reset` | passed on the latest netlist, every control output known in all 3,072 cycles, SCRUB_BUSY 0 at cycle 2,053 (668 s in Icarus), and on the netlist before the two X changes |
+| `make netlist-test` | FAILED on the latest netlist, AWVALID X from cycle 2,204, WVALID from 2,205 and CB TVALID from 2,209 where the RTL has 0, during the encode job, not traced. FAILED on the netlist before the two X changes, AWVALID X from cycle 2,527 |
 | `make netlist-rtl` | passed on the RTL before the engine's head registers and the registered APB read |
 | `make netlist-random` | not run to a result, because Verilator did not finish building the flat fth_top shell in 62 minutes, so no seed ran |
 | `make netlist-cells` | passed on the fth_crc_buf netlist, 4 seeds |
@@ -144,18 +148,20 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
 
 - `make netlist-test` fails, and we list it as a miss. On the netlist
   before the two X changes the X came from the CRC buffer, which the RTL now
-  resets and gates. On the netlist of the current RTL it appears earlier, in
+  resets and gates. On the latest netlist it appears earlier, in
   the encode job (cycle 2,204), and has not been traced. Effect not known.
 - The codeword stores of fth_enc and fth_rm have one parity bit per row or
   beat, so a flop upset after the check can send wrong coded bits with no
   error reported. A data fault under an upset, with no design fault known.
-- fth_top with four engines meets 384 MHz before placement with only
-  +0.158 ns, and 1,976 endpoints inside the engines have less than 0.3 ns
-  (`make synth DESIGN="fth_pe fth_top"`). A timing margin, neither fault nor
-  hang.
-- Layout is unfinished (`make pnr`). Twelve runs pass, the leaf sort and
-  fth_crc_buf are misses after two attempts each, and some logic has no
-  finished run at its shipped size. Neither fault nor hang.
+- fth_top with four engines met 384 MHz before placement with only
+  +0.158 ns, and 1,976 endpoints inside the engines had less than 0.3 ns
+  (`make synth DESIGN="fth_pe fth_top"`), on the RTL before the watchdog and
+  encode status mends of fth_pe_restart, fth_ras and fth_rm_drain. It has
+  not been run on the current RTL. A timing margin, neither fault nor hang.
+- Layout is unfinished (`make pnr`). Ten runs pass. fth_path, fth_pe_bits
+  and fth_csr have not been run under the current port constraints, the
+  leaf sort and fth_crc_buf are misses after two attempts each, and some
+  logic has no finished run at its shipped size. Neither fault nor hang.
 - No load time bound of fth_llr is derived from its latest-first read order,
   a miss after one attempt. Every load is held to the 61-cycle budget in
   every simulation, and the worst found is 43 cycles (`make test-llr`). A
