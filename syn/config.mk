@@ -197,5 +197,8 @@ export PLACE_DENSITY_LB_ADDON = $(or $($(DESIGN)_DENSITY_ADDON),0.20)
 # TIMING REPAIR
 # Hold is repaired to 20 ps past zero, because the repair after global
 # routing works on estimated wires and a port path fixed to exactly zero
-# there can end a few picoseconds short after detailed routing.
-export HOLD_SLACK_MARGIN = 20
+# there can end a few picoseconds short after detailed routing. fth_pe_bits
+# takes 10 ps, because at 20 ps the hold buffers on its macro write data
+# reach the repair's limit of buffers in clock tree synthesis.
+fth_pe_bits_HOLD_MARGIN := 10
+export HOLD_SLACK_MARGIN = $(or $($(DESIGN)_HOLD_MARGIN),20)
