@@ -128,34 +128,26 @@ make target                    CI     last result
                                       generator
 =============================  =====  ============================================
 
-These targets were run alone on the RTL of this release after the last
-whole CI run, for the changes and tests added since.
+These targets were run outside CI on the RTL of this release, for the
+changes and tests of its last round.
 
-========================  ==================================================
-make target               result
-========================  ==================================================
-``make test-engine``      passed, 1,283 checks, after the two X changes
-``make test-crc``         passed, 3,956 checks, after the two X changes
-``make test-llr``         worst load 43 cycles over seeds 1 to 8 on the
-                          latest-first read order
-``make test-top_main``    throughput 4,791 cycles, overlap with 7 dispatches
-                          that meet a running hypothesis of the other batch
-                          slot on seeds 1 to 3, and abort_deadline
-``make test-top_perf``    perf_mixed 7,323 cycles, perf_latency 876,
-                          perf_engine_bound 9,513, perf_supply 7.87 %
-``make test-top_load``    perf_load_contention 882 cycles at worst
-``make test-top_ras``     ras_long_batch, worst recovery 551 cycles on seed
-                          1 in ``make ci``, 596, 634 and 622 on seeds 1 to 3
-                          of the plain build, and ras_engine_off
-``make test-top_reset``   STATUS read around reset
-``make test-csr``         test_log_full_pop
-``make test-pbch``        61,625 checks on seed 1 and 53,426 on seed 2, 100 %
-                          of lines and branches of fth_pbch in a coverage
-                          build of tb_pbch alone
-``make mutants``          M14 back in the table and M33 to M35 of fth_pbch
-                          killed, 34 rows in all. mutants-ci has not run on
-                          the 34 rows
-========================  ==================================================
+==============================  ============================================
+make target                     result
+==============================  ============================================
+``make test-top_ras``           14 passed in the plain build, ras_wdog_result
+                                on seeds 1 and 2 (155,501 cycles on seed 1)
+``make test-top_enc``           enc_status_wait passed on seeds 1 to 3
+``make test-top_reset``         reset_one_edge passed on seeds 1 and 2
+``make test-ras``               passed on seeds 1 to 3, 345 to 381 restarts
+``make test-rm``                passed on seeds 1 and 2, 4 late offers of the
+                                known limit counted on each
+``make test-rm_chain``          fails, 4 of 1,040 checks on seed 1, the known
+                                issue of the encode status count
+``make synth``                  fth_ras +1.202 ns, 5,620 cells, fth_rm
+                                +1.103 ns, 98,545 cells, both at WC
+``make pnr``                    ten runs pass (Fathom-SCL design notes,
+                                "Results" under "Layout")
+==============================  ============================================
 
 The figures of each run are in the README ("Measured results") and in the
 sections of the design and verification notes that the README names.
@@ -175,6 +167,8 @@ gate-level replay fails                         not known
 codeword stores of fth_enc and fth_rm           corruption under a flop upset,
                                                 no design fault
 engine timing margin before placement           neither
+fth_top synthesis and netlist before the last   neither
+mends
 layout unfinished                               neither
 logic without a layout run at its shipped size  neither
 fth_llr load ports in a run of their own        neither
@@ -398,7 +392,7 @@ CI run time
 ~~~~~~~~~~~
 
 A CI run (``.ci/run``) is not shown to stay well inside 120 minutes on a
-two-core machine. The last run passed in 33 minutes (1,973 seconds for
+two-core machine. The last run passed in 18 minutes (1,052 seconds for
 ``make ci``) on eight cores. No run on two cores has been made, and earlier
 runs used 158 to 244 minutes of processor time, which would be 79 to 122
 minutes on two fully used cores, worked out and not measured (Fathom-SCL

@@ -1906,14 +1906,14 @@ Results
 ~~~~~~~
 
 The last whole ``.ci/run`` (see "Run time in CI") ran ``make test-coverage``
-in a fresh clone. All 25 test targets passed, and the coverage after
+in a fresh clone. All 26 test targets passed, and the coverage after
 exclusions was:
 
 ===================  ==========================
 measure              result
 ===================  ==========================
-line points hit      1,184 of 1,184 (100.0 %)
-branch points hit    2,014 of 2,026 (99.4 %)
+line points hit      1,190 of 1,190 (100.0 %)
+branch points hit    2,024 of 2,036 (99.4 %)
 cover points         10 of 10 reached
 ===================  ==========================
 
@@ -2165,17 +2165,17 @@ group. The formal part failed: the encoder's header task was stopped at its
 of proofs at once beside the builds. ``make ci`` now runs the proofs one
 task at a time and gives each task 900 seconds (``make formal`` keeps 300).
 
-The latest whole run, on the release RTL with the fth_pbch unit and its
-test, the new top-level cases and 34 mutant rows, passed in a fresh clone
-with an empty HOME on the eight-core machine in 1,973 seconds (33 minutes)
-for ``make ci``, with an Icarus replay beside it for its first half. lint
-took 760 seconds, elab 325, the tests with coverage 1,746 (26 passed, 0
-failed, 100.0 % of lines, 99.4 % of branches, 10 of 10 cover points),
-formal 581 and the mutants 1,973 (31 killed, M30 proved equivalent, M02 and
-M24 waived). The mutants end last. No run on two cores has been made, so the
-two-core time is not known. The processor time of earlier runs, 158 to 244
-minutes, would need 79 to 122 minutes on two fully used cores, which is
-worked out and not measured.
+The latest whole run, on the release RTL with the watchdog and encode status
+mends and their tests, passed in a fresh clone with an empty HOME on the
+eight-core machine with nothing else running, in 1,052 seconds (18 minutes)
+for ``make ci``. lint took 430 seconds, elab 494, the tests with coverage
+879 (26 passed, 0 failed, the known failure ``rm_chain`` failing as listed,
+100.0 % of lines, 99.4 % of branches, 10 of 10 cover points), formal 331 and
+the mutants 1,052 (31 killed, M30 proved equivalent, M02 and M24 waived).
+The mutants end last. No run on two cores has been made, so the two-core
+time is not known. The processor time of earlier runs, 158 to 244 minutes,
+would need 79 to 122 minutes on two fully used cores, which is worked out
+and not measured.
 
 Formal proofs
 -------------
