@@ -167,8 +167,7 @@ gate-level replay fails                         not known
 codeword stores of fth_enc and fth_rm           corruption under a flop upset,
                                                 no design fault
 engine timing margin before placement           neither
-fth_top synthesis and netlist before the last   neither
-mends
+fth_top synthesized before the last mends       neither
 layout unfinished                               neither
 logic without a layout run at its shipped size  neither
 fth_llr load ports in a run of their own        neither
