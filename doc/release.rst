@@ -99,7 +99,7 @@ make target                    CI     last result
                                       on the RTL before the watchdog and
                                       encode status mends. fth_ras and fth_rm
                                       again on the current RTL
-``make pnr``                   no     ten runs pass under the current port
+``make pnr``                   no     eleven runs pass under the current port
                                       constraints, the others have not been
                                       run under them or have not finished
                                       (see Known issues)
@@ -145,7 +145,7 @@ make target                     result
                                 issue of the encode status count
 ``make synth``                  fth_ras +1.202 ns, 5,620 cells, fth_rm
                                 +1.103 ns, 98,545 cells, both at WC
-``make pnr``                    ten runs pass (Fathom-SCL design notes,
+``make pnr``                    eleven runs pass (Fathom-SCL design notes,
                                 "Results" under "Layout")
 ==============================  ============================================
 
@@ -271,11 +271,11 @@ full-chip layout. The engine's own layout runs cover its parts only
 Layout
 ~~~~~~
 
-Layout (``make pnr``) is unfinished. Ten runs pass under the constraints of
+Layout (``make pnr``) is unfinished. Eleven runs pass under the constraints of
 this release, whose minimum output delay of -0.05 of the period makes each
 run hold its outputs for the 130 ps that its neighbours' inputs assume
 (Fathom-SCL design notes, "Port budget" and "Results" under "Layout").
-fth_path, fth_pe_bits and fth_csr passed under the earlier constraints,
+fth_pe_bits and fth_csr passed under the earlier constraints,
 which checked no hold at the outputs, and have not been run again, so we
 list them as misses with those figures as their best. The leaf statistics
 and eight-key sort (``fth_pe_leaf``, 56,809 cells at list size 8) ran twice
