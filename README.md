@@ -158,9 +158,10 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
   (`make synth DESIGN="fth_pe fth_top"`), on the RTL before the watchdog and
   encode status mends of fth_pe_restart, fth_ras and fth_rm_drain. It has
   not been run on the current RTL. A timing margin, neither fault nor hang.
-- Layout is unfinished (`make pnr`). Eleven runs pass. fth_pe_bits and fth_csr have not been run under the current port constraints, the
-  leaf sort and fth_crc_buf are misses after two attempts each, and some
-  logic has no finished run at its shipped size. Neither fault nor hang.
+- Layout is unfinished (`make pnr`). Eleven runs pass. fth_pe_bits and
+  fth_csr have not been run under the current port constraints, the leaf
+  sort and fth_crc_buf are misses after two attempts each, and some logic
+  has no finished run at its shipped size. Neither fault nor hang.
 - No load time bound of fth_llr is derived from its latest-first read order,
   a miss after one attempt. Every load is held to the 61-cycle budget in
   every simulation, and the worst found is 43 cycles (`make test-llr`). A
