@@ -4114,6 +4114,7 @@ fth_rm_drain    2,732   339.0      46.3 %  0       +0.932 ns  +0.030 ns  +1.127 
 fth_pe_prog     8,529   1,071.4    40.9 %  0       +0.623 ns  +0.046 ns  +1.127 ns  +0.008 ns  0    13 min
 fth_path        29,869  3,602.0    42.1 %  0       +0.716 ns  +0.057 ns  +1.071 ns  +0.046 ns  0    39 min
 fth_pe_bits     10,249  7,368.5    41.1 %  4       +0.610 ns  +0.073 ns  +1.489 ns  +0.032 ns  0    14 min
+fth_csr         25,648  3,619.0    41.9 %  0       +0.611 ns  +0.065 ns  +0.975 ns  +0.043 ns  0    28 min
 ==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  =========
 
 ==============  ==========================================  ==========================================
@@ -4137,40 +4138,30 @@ fth_path        an ancestor register of the split           ``i_node_pen0`` into
                 candidates to ``s1_lt_r`` at WC,
                 ``i_node_frame`` to ``o_node_ready`` at BC
 fth_pe_bits     a bit-memory macro read to ``bits_r``       ``i_wr`` into a word register
+fth_csr         the ERRLOG_POP write from ``i_paddr`` to    ``i_slog_status`` into the error log head
+                the grant of the error ports
+                (``o_log_ready``)
 ==============  ==========================================  ==========================================
 
-- At BC the worst hold path of every run but fth_pe_bits is a flop that
-  drives an output port, which the minimum output delay asks to hold for
-  130 ps. The hold buffers that the flow adds meet it with 8 to 46 ps to
-  spare. In fth_pe_bits it is a scrub address register into a macro
-  address (+0.032 ns). At WC the worst hold paths start at input ports.
+- At BC the worst hold path of every run but fth_pe_bits and fth_csr is a
+  flop that drives an output port, which the minimum output delay asks to
+  hold for 130 ps. The hold buffers that the flow adds meet it with 8 to
+  46 ps to spare. In fth_pe_bits it is a scrub address register into a
+  macro address (+0.032 ns), and in fth_csr ``i_log_valid`` to
+  ``o_log_ready`` (+0.043 ns). At WC the worst hold paths start at input
+  ports.
 - The worst setup path of fth_llr_ingest runs through the unit from port to
   port, so it has half the period under the port budget, and placement takes
   all but 0.066 ns of its 0.322 ns. In fth_llr the beat comes from the skid
   register and the write goes to a staging register, so the path has more
   room inside the unit than in this run.
-- Peak memory was 9.9 GB for fth_path, 6.3 GB for fth_pe_bits, 4.0 GB for
-  fth_pe_prog and 1.9 to 3.2 GB for each of the other runs, nearly all of
-  it in detailed routing.
+- Peak memory was 9.9 GB for fth_path, 8.7 GB for fth_csr, 6.3 GB for
+  fth_pe_bits, 4.0 GB for fth_pe_prog and 1.9 to 3.2 GB for each of the
+  other runs, nearly all of it in detailed routing.
 - fth_pe_bits repairs hold to 10 ps instead of 20 ps
   (``fth_pe_bits_HOLD_MARGIN``), because at 20 ps the hold buffers on its
   macro write data reach the buffer limit of the repair in clock tree
   synthesis, which stops the flow.
-
-This run passed ``syn/check_layout.py`` under the earlier port
-constraints, with a minimum output delay of +0.05 of the period and no hold
-margin, which checked no hold at the outputs. It has not been run under
-the current constraints, so its hold across a run boundary is not signed
-off. We list it as a miss with these figures as its best:
-
-==============  ======  =========  ======  =========  =========  =========  =========  ===
-run             cells   area       util.   WC setup   WC hold    BC setup   BC hold    DRC
-                        (um2)
-==============  ======  =========  ======  =========  =========  =========  =========  ===
-fth_csr         25,393  3,600.4    41.7 %  +0.616 ns  +0.053 ns  +0.978 ns  +0.052 ns  0
-==============  ======  =========  ======  =========  =========  =========  =========  ===
-
-Its peak memory was 8.6 GB.
 
 These runs have not finished and have no figures of the routed design:
 

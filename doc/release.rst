@@ -99,10 +99,9 @@ make target                    CI     last result
                                       on the RTL before the watchdog and
                                       encode status mends. fth_ras and fth_rm
                                       again on the current RTL
-``make pnr``                   no     twelve runs pass under the current port
-                                      constraints, the others have not been
-                                      run under them or have not finished
-                                      (see Known issues)
+``make pnr``                   no     thirteen runs pass under the current port
+                                      constraints, the others have not
+                                      finished (see Known issues)
 ``make netlist-reset``         no     passed on the latest ``fth_top_e1``
                                       netlist, of the RTL before the watchdog
                                       and encode status mends (3,072 cycles,
@@ -145,7 +144,7 @@ make target                     result
                                 issue of the encode status count
 ``make synth``                  fth_ras +1.202 ns, 5,620 cells, fth_rm
                                 +1.103 ns, 98,545 cells, both at WC
-``make pnr``                    twelve runs pass (Fathom-SCL design notes,
+``make pnr``                    thirteen runs pass (Fathom-SCL design notes,
                                 "Results" under "Layout")
 ==============================  ============================================
 
@@ -271,28 +270,25 @@ full-chip layout. The engine's own layout runs cover its parts only
 Layout
 ~~~~~~
 
-Layout (``make pnr``) is unfinished. Twelve runs pass under the constraints
-of this release, whose minimum output delay of -0.05 of the period makes
-each run hold its outputs for the 130 ps that its neighbours' inputs assume
-(Fathom-SCL design notes, "Port budget" and "Results" under "Layout").
-fth_csr passed under the earlier constraints, which checked no hold at the
-outputs, and has not been run again, so we list it as a miss with those
-figures as its best. The leaf statistics and eight-key sort
-(``fth_pe_leaf``, 56,809 cells at list size 8) ran twice and both runs
-reached detailed routing with setup and hold met after global routing (best
-+0.006 ns setup and +0.048 ns hold at WC, 64,017 cells, 43 % utilization),
-but neither finished, for load and then memory, so the leaf sort has no DRC
-count or corner report. fth_crc_buf ran twice and both runs were stopped in
-detailed routing to free memory (best after global routing +0.936 ns setup
-and +0.024 ns hold). We list both as misses. fth_dma and fth_pe_ptr have had
-one start each and did not finish. The runs of fth_pe_wide_mem, the
-partial-sum stages 7 and 8, fth_crc_proof, the proof-size frame and core,
-the fth_llr load ports, the engine's decide and array modules and the
-submodules of fth_frz, fth_srch, fth_rm and fth_enc but the rate matcher's
-drain and the CRC attach have never finished. A run of 25,000 to 30,000
-cells needs 9 to 10 GB in detailed routing, and only one such run fits
-beside other work here. The new unit fth_pbch (12,875 cells before
-placement) has no layout run either.
+Layout (``make pnr``) is unfinished. Thirteen runs pass under the
+constraints of this release, whose minimum output delay of -0.05 of the
+period makes each run hold its outputs for the 130 ps that its neighbours'
+inputs assume (Fathom-SCL design notes, "Port budget" and "Results" under
+"Layout"). The leaf statistics and eight-key sort (``fth_pe_leaf``, 56,809
+cells at list size 8) ran twice and both runs reached detailed routing with
+setup and hold met after global routing (best +0.006 ns setup and +0.048 ns
+hold at WC, 64,017 cells, 43 % utilization), but neither finished, for load
+and then memory, so the leaf sort has no DRC count or corner report.
+fth_crc_buf ran twice and both runs were stopped in detailed routing to free
+memory (best after global routing +0.936 ns setup and +0.024 ns hold). We
+list both as misses. fth_dma and fth_pe_ptr have had one start each and did
+not finish. The runs of fth_pe_wide_mem, the partial-sum stages 7 and 8,
+fth_crc_proof, the proof-size frame and core, the fth_llr load ports, the
+engine's decide and array modules and the submodules of fth_frz, fth_srch,
+fth_rm and fth_enc but the rate matcher's drain and the CRC attach have
+never finished. A run of 25,000 to 30,000 cells needs 9 to 10 GB in detailed
+routing, and only one such run fits beside other work here. The new unit
+fth_pbch (12,875 cells before placement) has no layout run either.
 
 Some logic has no layout run at its shipped size. The load ports of fth_llr
 (60,791 cells) are laid out with a window of four words, which shortens

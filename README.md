@@ -114,13 +114,12 @@ seed 1.
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
 The synthesis figures of every unit are in the Fathom-SCL design notes
-("Synthesis"). Twelve layout runs pass under the constraints of this
+("Synthesis"). Thirteen layout runs pass under the constraints of this
 release, each with every net routed, no router DRC violation and positive
 setup and hold slack at WC and BC (`make pnr DESIGN=<run>`). Every run
 checks that its outputs hold for the 0.05 of the period that its neighbours'
-inputs assume. fth_csr passed only under earlier constraints that checked no
-output hold, and is a miss. The design notes ("Layout") list the runs, the
-misses and the runs that have not finished.
+inputs assume. The design notes ("Layout") list the runs and the runs that
+have not finished.
 
 ### Gate-level tests
 
@@ -158,10 +157,9 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
   (`make synth DESIGN="fth_pe fth_top"`), on the RTL before the watchdog and
   encode status mends of fth_pe_restart, fth_ras and fth_rm_drain. It has
   not been run on the current RTL. A timing margin, neither fault nor hang.
-- Layout is unfinished (`make pnr`). Twelve runs pass. fth_csr has not been
-  run under the current port constraints, the leaf sort and fth_crc_buf are
-  misses after two attempts each, and some logic has no finished run at its
-  shipped size. Neither fault nor hang.
+- Layout is unfinished (`make pnr`). Thirteen runs pass, the leaf sort and
+  fth_crc_buf are misses after two attempts each, and some logic has no
+  finished run at its shipped size. Neither fault nor hang.
 - No load time bound of fth_llr is derived from its latest-first read order,
   a miss after one attempt. Every load is held to the 61-cycle budget in
   every simulation, and the worst found is 43 cycles (`make test-llr`). A
