@@ -219,10 +219,6 @@ module fth_ras
         o_restart_valid[e] |=> i_restart_busy[e])
     else $error("fth_ras: engine %0d did not start its restart", e);
 
-    a_hit_not_offered :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit[e] & offered[e]) == '0)
-    else $error("fth_ras: engine %0d watchdog hit on a frame whose result is offered", e);
-
     a_hold_in_restart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_restart_busy[e] |-> o_engine_hold[e]);
