@@ -212,7 +212,7 @@ offset   name             type  reset       fields
 0x008    CTRL             RW    0           0 SRCH_EN, 1 ENC_EN
 0x00C    CMD              WO    0           0 SRCH_ABORT, 1 ENC_ABORT
 0x010    STATUS           RO    0x7         0 SCRUB_BUSY, 1 SRCH_IDLE,
-                                            2 ENC_IDLE, 5:4 open batches
+                                            2 ENC_IDLE, 5:4 batch slots held
 0x014    ENGINE_EN        RW    0xF         3:0 engine enables
 0x018    ENGINE_STATE     RO    0           3:0 busy, 11:8 quarantined
 0x01C    RESTART_CFG      RW    0x00100004  7:0 RESTART_LIMIT,
@@ -685,10 +685,17 @@ An encode job is accepted when the encoder takes it from the fetcher, which is
 after its descriptor has been consumed, and the status cycle count runs from
 that cycle. Frames leave in job order. The next job's fetch and encode overlap
 the current frame's output. A job's status is offered for posting after its
-last beat is accepted, or, for a job without a frame, after the offer of the
-status of the job before it. The status cycle count ends in the cycle of that
-offer, so a wait for status ring space, its own or that of an earlier status,
-is not counted.
+last beat is accepted. A job without a frame is offered two cycles after the
+later of the offer of the status of the job before it and the cycle in which
+its outcome was settled. That cycle is its acceptance for a failed read, the
+end of its dropped payload for an illegal descriptor, the cycle the encoder
+finishes with it for a memory error found there, the cycle ENC_ABORT takes
+effect for an abort (or the cycle the encoder finishes with the job, if that
+is later), and the rate matcher's read of its first word for an error in the
+rate matcher's buffer. The status cycle count ends in the cycle of the offer,
+so a wait for status ring space after the offer, its own or that of an
+earlier status, is not counted. A job whose frame is held back until an
+earlier status finds space counts that time.
 
 The job's code is decided by the first of these that applies:
 

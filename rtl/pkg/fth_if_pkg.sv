@@ -250,6 +250,7 @@ package fth_if_pkg;
     fth_rm_mode_e          mode;
     fth_job_code_e         code;          // JOB_OK when codeword beats follow
     logic [31:0]           accept_cycle;  // cycle counter when fth_enc took the job
+    logic [31:0]           ready_cycle;   // cycle the outcome of a failed job was settled
   } fth_enc_frame_t;
 
   typedef struct packed {
