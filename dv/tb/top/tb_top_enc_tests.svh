@@ -38,6 +38,7 @@ class fth_top_enc_tests;
       "enc_throughput": t_throughput();
       "enc_ring_full": t_ring_full();
       "enc_status_wait": t_status_wait();
+      "enc_status_chain": t_status_chain();
       "enc_disable": t_disable();
       "enc_sweep": t_sweep();
       default: found = 1'b0;
@@ -810,6 +811,114 @@ class fth_top_enc_tests;
     end else begin
       base.check(1'b0, "enc_status_wait frameless: no status for the frameless job or the one before it");
     end
+  endtask
+
+  // CHAIN OF JOBS WITHOUT A FRAME BEHIND A WAITING STATUS
+  // Each job without a frame is offered two cycles after the job before it,
+  // so the chain's offers follow the last beat before it, two cycles apart.
+  // The bound of a job runs from its doorbell to that last beat plus two
+  // cycles for every earlier job of the chain, with the OFFER_SLACK of
+  // enc_status_wait. That slack already covers the first job's own two
+  // cycles, as the frameless check there does, because its acceptance
+  // follows a descriptor read of several cycles after the doorbell.
+  localparam int CHAIN_FRAMED = 2;
+  localparam int CHAIN_JOBS = 8;
+
+  task chain_pass(bit failed_read[CHAIN_JOBS], string what);
+    fth_enc_job jobs[$];
+    fth_enc_job job;
+    fth_enc_job framed;
+    int idle_percent;
+    int seen;
+    string doorbells;
+    seen = enc.statuses_seen;
+
+    // One doorbell per APB write, with no idle cycle between them
+    enc.hold_acks = 1'b1;
+    idle_percent = env.apb.idle_percent;
+    env.apb.idle_percent = 0;
+    for (int i = 0; i < CHAIN_JOBS; i++) begin
+      if (i < CHAIN_FRAMED) begin
+        submit_legal(100, 1000, job);
+      end else begin
+        job = enc.new_job(100, 60);
+        if (failed_read[i]) job.payload_resp = RESP_SLVERR;
+        enc.submit(job);
+      end
+      jobs.push_back(job);
+    end
+    env.apb.idle_percent = idle_percent;
+    foreach (jobs[i]) doorbells = {doorbells, $sformatf(" %0d", jobs[i].doorbell_cycle)};
+    $display("tb_top: %0s: doorbells at%0s", what, doorbells);
+
+    // ESR_CONS held, then advanced as each status arrives
+    repeat (HOLD_CYCLES) @(posedge env.ctl.clk);
+    base.check(enc.statuses_seen == seen + 1, $sformatf(
+               "%0s: %0d statuses written to a ring with one free entry", what,
+               enc.statuses_seen - seen));
+    enc.hold_acks = 1'b0;
+    enc.wait_statuses(timeout_for(CHAIN_JOBS, 2000));
+    wait_acknowledged(1000);
+
+    // Codes and frames
+    foreach (jobs[i]) begin
+      fth_job_code_e want;
+      want = jobs[i].base_code();
+      base.check(jobs[i].done && jobs[i].status[13:10] == want &&
+                     (jobs[i].frame != null) == (i < CHAIN_FRAMED), $sformatf(
+                 "%0s: %0s has no status, or not %0s with%0s a frame", what, jobs[i].describe(),
+                 want.name(), (i < CHAIN_FRAMED) ? "" : "out"));
+    end
+    for (int i = 0; i < CHAIN_FRAMED; i++) check_framed_count(jobs[i], what);
+
+    // Counts of the chain
+    framed = jobs[CHAIN_FRAMED-1];
+    if (!framed.done || framed.frame == null) return;
+    for (int i = CHAIN_FRAMED; i < CHAIN_JOBS; i++) begin
+      longint cycles;
+      longint bound;
+      longint previous;
+      fth_job_code_e code;
+      job = jobs[i];
+      if (!job.done) continue;
+      code = fth_job_code_e'(job.status[13:10]);
+      cycles = longint'(job.status[95:64]);
+      bound = framed.frame.last_accept() + 2 * (i - CHAIN_FRAMED) + OFFER_SLACK -
+          job.doorbell_cycle;
+      $display("tb_top: %0s: %0s %0s, cycle count %0d, bound %0d, doorbell to status write %0d",
+               what, job.describe(), code.name(), cycles, bound,
+               job.status_cycle - job.doorbell_cycle);
+      base.check(cycles <= bound, $sformatf(
+                 "%0s: %0s counts %0d cycles, past the last beat before it plus %0d (%0d)", what,
+                 job.describe(), cycles, 2 * (i - CHAIN_FRAMED) + OFFER_SLACK, bound));
+
+      // A failed read is settled when it is accepted, and jobs are accepted in
+      // ring order, so its count exceeds the one before it by two at most.
+      if (code == JOB_AXI_ERROR && jobs[i-1].done) begin
+        previous = longint'(jobs[i-1].status[95:64]);
+        base.check(cycles <= previous + 2, $sformatf(
+                   "%0s: %0s counts %0d cycles, the job before it %0d", what, job.describe(),
+                   cycles, previous));
+      end
+    end
+  endtask
+
+  task t_status_chain();
+    bit failed_read[CHAIN_JOBS];
+    enc.esr_log = 1;
+    enc.edr_log = 5;
+    env.cb.ready_percent = 100;
+    begin_test();
+    wait_scrub();
+    chain_pass(failed_read, "enc_status_chain illegal");
+
+    // Failed payload reads in place of some illegal jobs, one at least in
+    // the second half of the chain
+    for (int i = CHAIN_FRAMED; i < CHAIN_JOBS; i++) failed_read[i] = rng.chance(50);
+    failed_read[rng.range(CHAIN_JOBS / 2, CHAIN_JOBS - 1)] = 1'b1;
+    chain_pass(failed_read, "enc_status_chain failed reads");
+    end_test(timeout_for(1, 1000), "enc_status_chain");
+    enc.edr_log = 3;
   endtask
 
   // ENC_EN CLEARED WITH JOBS QUEUED
