@@ -51,6 +51,7 @@ module fth_enc
     logic [ENC_E_W-1:0]     e;
     logic [ENC_K_W-1:0]     k;
     logic [31:0]            accept_cycle;
+    logic [31:0]            ready_cycle;   // cycle its outcome was settled
     logic [PAY_SHIFT_W-1:0] shift;
     logic                   slot;
     logic                   bank;
@@ -431,7 +432,8 @@ module fth_enc
           n_log: entry_r[head_idx].n_log,
           mode: entry_r[head_idx].mode,
           code: head_code,
-          accept_cycle: entry_r[head_idx].accept_cycle
+          accept_cycle: entry_r[head_idx].accept_cycle,
+          ready_cycle: entry_r[head_idx].ready_cycle
       };
 
   assign take_frame = o_frame_valid;
@@ -493,6 +495,7 @@ module fth_enc
           e: job_e,
           k: ENC_K_W'(job_k),
           accept_cycle: i_now,
+          ready_cycle: i_now,
           shift: PAY_SHIFT_W'(-job_a),
           slot: slot_next_r,
           bank: 1'b0,
@@ -512,7 +515,8 @@ module fth_enc
     // Payload
     if (take_beat && i_epay.mem_err) entry_r[intake_job_r].mem_err <= 1'b1;
     if (take_beat && !intake_store_r && beats_left_r == RD_BEAT_W'(1)) begin
-      entry_r[intake_job_r].pay_done <= 1'b1;
+      entry_r[intake_job_r].pay_done    <= 1'b1;
+      entry_r[intake_job_r].ready_cycle <= i_now;
     end
     if (crc_done) entry_r[intake_job_r].pay_done <= 1'b1;
 
@@ -528,21 +532,30 @@ module fth_enc
       entry_r[ins_job_r].mode  <= i_emask.mode;
       if (i_emask.err) entry_r[ins_job_r].mem_err <= 1'b1;
     end
-    if (drop_done) entry_r[ins_job_r].enc_done <= 1'b1;
+    if (drop_done) begin
+      entry_r[ins_job_r].enc_done    <= 1'b1;
+      entry_r[ins_job_r].ready_cycle <= i_now;
+    end
 
     // Encode
     if (read_err_valid) entry_r[read_err_job].mem_err <= 1'b1;
     if (xform_done) begin
-      entry_r[xform_done_job].enc_done <= 1'b1;
+      entry_r[xform_done_job].enc_done    <= 1'b1;
+      entry_r[xform_done_job].ready_cycle <= i_now;
       if (xform_done_err) entry_r[xform_done_job].mem_err <= 1'b1;
     end
 
     // Abort
     // A header taken in the pulse cycle leaves the table at the same edge, so
-    // that job stays with fth_rm.
+    // that job stays with fth_rm. Every job left here takes the pulse cycle as
+    // its ready stamp, which the encoder replaces if it finishes with the job
+    // later.
     if (i_enc_abort) begin
       for (int j = 0; j < ENC_JOBS; j++) begin
-        if (in_table(ENC_JOB_W'(j), head_idx, count)) entry_r[j].aborted <= 1'b1;
+        if (in_table(ENC_JOB_W'(j), head_idx, count)) begin
+          entry_r[j].aborted     <= 1'b1;
+          entry_r[j].ready_cycle <= i_now;
+        end
       end
     end
   end
@@ -553,6 +566,8 @@ module fth_enc
 `ifndef SYNTHESIS
   logic [31:0] accepted_r;
   logic [31:0] headers_r;
+  logic signed [31:0] ready_run;  // ready stamp less acceptance
+  logic signed [31:0] ready_age;  // now less ready stamp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -563,6 +578,9 @@ module fth_enc
       headers_r  <= headers_r + 32'(take_frame);
     end
   end
+
+  assign ready_run = o_frame.ready_cycle - o_frame.accept_cycle;
+  assign ready_age = i_now - o_frame.ready_cycle;
 
   a_one_header_per_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -591,6 +609,11 @@ module fth_enc
   a_frame_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_valid |-> i_frame_ready)
   else $error("fth_enc: frame header offered without fth_rm ready");
+
+  a_ready_stamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_frame_valid |-> ready_run >= 0 && ready_age > 0)
+  else $error("fth_enc: ready stamp before acceptance or not in the past");
 
   a_mask_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
