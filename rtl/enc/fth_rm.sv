@@ -37,6 +37,7 @@ module fth_rm
   logic                                        header_empty;
   logic            [  HEADER_W-1:0]            header_data;
   logic                                        header_mark;
+  logic            [          31:0]            header_mark_cycle;
   logic                                        header_pop;
   fth_enc_frame_t                              header_frame;
 
@@ -97,6 +98,7 @@ module fth_rm
   logic                                        out_empty;
   logic            [ OUT_JOB_W-1:0]            out_data;
   logic                                        out_mark;
+  logic            [          31:0]            out_mark_cycle;
   logic                                        out_pop;
   logic                                        drain_busy;
   logic            [           1:0]            uncorr_pending_r;
@@ -106,19 +108,22 @@ module fth_rm
   assign o_frame_ready = i_rst_n && !header_full;
 
   fth_rm_fifo #(
-      .WIDTH(HEADER_W),
-      .DEPTH(HEADER_DEPTH)
+      .WIDTH     (HEADER_W),
+      .DEPTH     (HEADER_DEPTH),
+      .MARK_STAMP(1'b1)
   ) u_header_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (i_frame_valid && o_frame_ready),
-      .i_data (i_frame),
-      .i_pop  (header_pop),
-      .i_mark (i_enc_abort),
-      .o_full (header_full),
-      .o_empty(header_empty),
-      .o_data (header_data),
-      .o_mark (header_mark)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_now       (i_now),
+      .i_push      (i_frame_valid && o_frame_ready),
+      .i_data      (i_frame),
+      .i_pop       (header_pop),
+      .i_mark      (i_enc_abort),
+      .o_full      (header_full),
+      .o_empty     (header_empty),
+      .o_data      (header_data),
+      .o_mark      (header_mark),
+      .o_mark_cycle(header_mark_cycle)
   );
 
   // SHAPE
@@ -149,8 +154,17 @@ module fth_rm
     end
   end
 
+  // A JOB_OK header has no use for the encoder's ready stamp, so its field
+  // keeps the cycle the job was first marked instead.
   always_ff @(posedge i_clk) begin
-    if (header_pop) prep_job_r <= header_frame;
+    if (header_pop) begin
+      prep_job_r <= header_frame;
+      if (header_frame.code == JOB_OK) begin
+        prep_job_r.ready_cycle <= header_mark ? header_mark_cycle : i_now;
+      end
+    end else if (prep_ok && !prep_aborted_r && i_enc_abort) begin
+      prep_job_r.ready_cycle <= i_now;
+    end
   end
 
   // JOB START
@@ -186,6 +200,7 @@ module fth_rm
     out_push_job.frame   = prep_job_r;
     out_push_job.aborted = prep_aborted;
     out_push_job.words   = start_walk;
+    if (prep_ok && !prep_aborted_r) out_push_job.frame.ready_cycle = i_now;  // pulse at the take
   end
 
   // CODEWORD STORE
@@ -276,43 +291,47 @@ module fth_rm
 
   // OUTPUT JOBS
   fth_rm_fifo #(
-      .WIDTH(OUT_JOB_W),
-      .DEPTH(JOB_DEPTH)
+      .WIDTH     (OUT_JOB_W),
+      .DEPTH     (JOB_DEPTH),
+      .MARK_STAMP(1'b1)
   ) u_out_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (take),
-      .i_data (out_push_job),
-      .i_pop  (out_pop),
-      .i_mark (i_enc_abort),
-      .o_full (out_full),
-      .o_empty(out_empty),
-      .o_data (out_data),
-      .o_mark (out_mark)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_now       (i_now),
+      .i_push      (take),
+      .i_data      (out_push_job),
+      .i_pop       (out_pop),
+      .i_mark      (i_enc_abort),
+      .o_full      (out_full),
+      .o_empty     (out_empty),
+      .o_data      (out_data),
+      .o_mark      (out_mark),
+      .o_mark_cycle(out_mark_cycle)
   );
 
   fth_rm_drain u_drain (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_now        (i_now),
-      .i_enc_abort  (i_enc_abort),
-      .i_job_valid  (!out_empty),
-      .i_job        (fth_rm_out_job_t'(out_data)),
-      .i_job_mark   (out_mark),
-      .o_job_pop    (out_pop),
-      .i_word_valid (word_valid),
-      .i_word_data  (word_data),
-      .i_word_poison(word_poison),
-      .o_word_pop   (word_pop),
-      .o_cb_tvalid  (o_cb_tvalid),
-      .i_cb_tready  (i_cb_tready),
-      .o_cb_tdata   (o_cb_tdata),
-      .o_cb_tlast   (o_cb_tlast),
-      .o_cb_tuser   (o_cb_tuser),
-      .o_estat_valid(o_estat_valid),
-      .i_estat_ready(i_estat_ready),
-      .o_estat      (o_estat),
-      .o_busy       (drain_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_now           (i_now),
+      .i_enc_abort     (i_enc_abort),
+      .i_job_valid     (!out_empty),
+      .i_job           (fth_rm_out_job_t'(out_data)),
+      .i_job_mark      (out_mark),
+      .i_job_mark_cycle(out_mark_cycle),
+      .o_job_pop       (out_pop),
+      .i_word_valid    (word_valid),
+      .i_word_data     (word_data),
+      .i_word_poison   (word_poison),
+      .o_word_pop      (word_pop),
+      .o_cb_tvalid     (o_cb_tvalid),
+      .i_cb_tready     (i_cb_tready),
+      .o_cb_tdata      (o_cb_tdata),
+      .o_cb_tlast      (o_cb_tlast),
+      .o_cb_tuser      (o_cb_tuser),
+      .o_estat_valid   (o_estat_valid),
+      .i_estat_ready   (i_estat_ready),
+      .o_estat         (o_estat),
+      .o_busy          (drain_busy)
   );
 
   // ERROR PULSES

@@ -11,6 +11,7 @@ module fth_rm_drain
     input  logic                            i_job_valid,
     input  fth_rm_out_job_t                 i_job,
     input  logic                            i_job_mark,
+    input  logic            [         31:0] i_job_mark_cycle,
     output logic                            o_job_pop,
     input  logic                            i_word_valid,
     input  logic            [FB_WORD_W-1:0] i_word_data,
@@ -54,9 +55,8 @@ module fth_rm_drain
   logic           [ CB_USER_W-1:0] tuser_r;
   logic                            estat_valid_r;
   fth_status_t                     estat_r;
-  logic           [          31:0] offer_base_r;  // offer less 2, or less 3 without a frame
-  logic           [          31:0] last_offer_r;  // cycle before the last offer
-  logic           [          31:0] head_cycle_r;  // cycle before the header first showed
+  logic           [          31:0] offer_r;  // offer of this job or, in D_IDLE, of the last
+  logic                            offer_old_r;  // last offer over 2^30 cycles back
   logic                            no_frame_r;
 
   logic                            take;
@@ -69,7 +69,11 @@ module fth_rm_drain
   logic                            drop_pop;
   logic                            status_load;
   logic                            no_frame;
-  logic                            head_early;  // header showed before the last offer
+  logic                            take_no_frame;
+  logic                            stream_end;  // frame ended before its first beat
+  logic           [          31:0] take_settle;
+  logic                            settle_later;
+  logic signed    [          31:0] offer_age;
   logic           [ CB_DATA_W-1:0] beat_data;
   logic           [   COUNT_W-1:0] beat_count;
   logic                            unused_job;
@@ -80,6 +84,7 @@ module fth_rm_drain
   assign take = (state_r == D_IDLE) && i_job_valid;
   assign no_frame = (i_job.frame.code != JOB_OK) || !i_job.words;
   assign job_aborted = i_job.aborted | i_job_mark | i_enc_abort;
+  assign take_no_frame = take && (no_frame || job_aborted);
   assign o_job_pop = take;
 
   // GEARBOX
@@ -92,6 +97,8 @@ module fth_rm_drain
       !(!started_r && (i_enc_abort || i_word_poison));
   assign cut = cut_pending_r | i_enc_abort | i_word_poison;
   assign stream_pop = load && (half_r || natural_last || cut);
+  assign stream_end = (state_r == D_STREAM) && !started_r &&
+      (i_enc_abort || (out_free && i_word_valid && i_word_poison));
   assign drop_pop = (state_r == D_DROP) && i_word_valid && (words_left_r != '0);
   assign o_word_pop = stream_pop | drop_pop;
 
@@ -174,7 +181,6 @@ module fth_rm_drain
   always_ff @(posedge i_clk) begin
     if (take) begin
       job_r <= i_job.frame;
-      no_frame_r <= no_frame;
       last_count_r <= (i_job.frame.e[5:0] == '0) ? COUNT_W'(CB_DATA_W) : COUNT_W'(i_job.frame.e[5:0]);
     end
   end
@@ -205,29 +211,42 @@ module fth_rm_drain
   assign o_cb_tuser  = tuser_r;
 
   // STATUS
-  // A status is offered in the cycle after its job enters D_STATUS. A job
-  // without a frame is offered two cycles after the later of the previous
-  // offer and the first cycle its header showed. Both ends are kept as cycle
-  // stamps because the job itself may wait here behind an earlier status that
-  // holds for ring space, and that wait is not counted.
+  // A job with a frame is offered in the cycle after it enters D_STATUS. A
+  // job without a frame is offered two cycles after the later of the last
+  // offer and its settle stamp, which no wait for ring space can delay, so
+  // that offer can lie well before its status shows.
   assign status_load = (state_r == D_STATUS) && (!estat_valid_r || i_estat_ready);
-  assign head_early  = $signed(head_cycle_r - last_offer_r) < 0;
+
+  // Settle stamp
+  assign take_settle = no_frame ? i_job.frame.ready_cycle : i_job_mark ? i_job_mark_cycle : i_now;
 
   always_ff @(posedge i_clk) begin
-    if (!i_job_valid || take) head_cycle_r <= i_now;
+    if (take) no_frame_r <= take_no_frame;
+    else if (stream_end) no_frame_r <= 1'b1;
   end
 
-  // The compare is on the difference so that it holds across a wrap of i_now.
-  // An idle, empty drain keeps the last offer close behind i_now for the same
-  // reason.
+  // Offer
+  // Stamps are compared by their difference, which holds across a wrap of
+  // i_now. A last offer that grows 2^30 cycles old with no job queued here is
+  // marked old, and the next settle stamp then wins, because that job settled
+  // after it.
+  assign settle_later = offer_old_r || ($signed(take_settle - offer_r) > 0);
+  assign offer_age = i_now - offer_r;
+
   always_ff @(posedge i_clk) begin
-    if (take && no_frame) offer_base_r <= head_early ? last_offer_r : head_cycle_r;
-    else if (state_r != D_STATUS) offer_base_r <= i_now;
+    if (take_no_frame) begin
+      offer_r <= settle_later ? take_settle + 32'd2 : offer_r + 32'd2;
+    end else if (!no_frame_r && state_r != D_IDLE && state_r != D_STATUS) begin
+      offer_r <= i_now + 32'd2;
+    end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == D_STATUS) last_offer_r <= offer_base_r + (no_frame_r ? 32'd2 : 32'd1);
-    else if (state_r == D_IDLE && !i_job_valid) last_offer_r <= i_now;
+    if (!i_rst_n) offer_old_r <= 1'b1;
+    else if (take) offer_old_r <= 1'b0;
+    else if ((state_r == D_IDLE || state_r == D_STATUS) && !i_job_valid &&
+             offer_age >= 32'sh4000_0000)
+      offer_old_r <= 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -242,13 +261,13 @@ module fth_rm_drain
       estat_r.ring_idx <= job_r.ring_idx;
       estat_r.code     <= code_r;
       estat_r.seq_tag  <= 16'(job_r.tag);
-      estat_r.cycles   <= offer_base_r + (no_frame_r ? 32'd3 : 32'd2) - job_r.accept_cycle;
+      estat_r.cycles   <= offer_r - job_r.accept_cycle;
     end
   end
 
   assign o_estat_valid = i_rst_n & estat_valid_r;
   assign o_estat       = estat_r;
-  assign unused_job    = ^{job_r.e, job_r.n_log, job_r.mode, job_r.code};
+  assign unused_job    = ^{job_r.e, job_r.n_log, job_r.mode, job_r.code, job_r.ready_cycle};
   assign o_busy        = (state_r != D_IDLE) | tvalid_r | estat_valid_r;
 
   // ASSERTIONS
@@ -277,44 +296,118 @@ module fth_rm_drain
   a_word_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_pop |-> i_word_valid);
 
-  // Count ends at the offer
-  logic        model_waiting_r;  // a header showed and was not taken
-  logic        model_in_status_r;
-  logic        model_no_frame_r;
-  logic [31:0] model_head_r;  // i_now when the waiting header showed
-  logic [31:0] model_last_r;  // i_now of the last offer
-  logic [31:0] model_offer_r;
-  logic [31:0] model_count_r;
-  logic [31:0] model_loaded_r;
-  logic [31:0] model_head;
-  logic [31:0] model_later;
-  logic [31:0] model_offer;
-
-  assign model_head  = model_waiting_r ? model_head_r : i_now;
-  assign model_later = $signed(model_head - model_last_r) > 0 ? model_head : model_last_r;
-  assign model_offer = model_no_frame_r ? model_offer_r : i_now + 32'd1;
+  // Settle stamps and offers
+  logic        [31:0] check_offer_r;
+  logic               check_offer_valid_r;
+  logic signed [31:0] check_settle_run;  // settle stamp less acceptance
+  logic signed [31:0] check_settle_age;  // take less settle stamp
+  logic signed [31:0] check_offer_gap;  // offer less the last offer
+  logic signed [31:0] check_offer_lead;  // first show less offer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      model_waiting_r   <= 1'b0;
-      model_in_status_r <= 1'b0;
-      model_last_r      <= i_now;
-    end else begin
-      model_waiting_r   <= i_job_valid && !take;
-      model_in_status_r <= (state_r == D_STATUS);
-      if (take) begin
-        model_no_frame_r <= no_frame;
-        if (no_frame) model_offer_r <= model_later + 32'd2;
-      end
-      if (state_r == D_STATUS && !model_in_status_r) begin
-        model_last_r  <= model_offer;
-        model_count_r <= model_offer - job_r.accept_cycle;
-      end
-      if (status_load) begin
-        model_loaded_r <= model_in_status_r ? model_count_r : model_offer - job_r.accept_cycle;
-      end
+      check_offer_valid_r <= 1'b0;
+    end else if (status_load) begin
+      check_offer_r       <= offer_r;
+      check_offer_valid_r <= 1'b1;
     end
-    if (!model_waiting_r) model_head_r <= i_now;
+  end
+
+  assign check_settle_run = take_settle - i_job.frame.accept_cycle;
+  assign check_settle_age = i_now - take_settle;
+  assign check_offer_gap  = offer_r - check_offer_r;
+  assign check_offer_lead = i_now + 32'd1 - offer_r;
+
+  a_settle_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_no_frame |->
+      check_settle_run >= 0 && check_settle_age >= 0)
+  else $error("fth_rm_drain: settle stamp before acceptance or after the take");
+
+  a_offer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      status_load && check_offer_valid_r |-> check_offer_gap >= 2)
+  else $error("fth_rm_drain: offer less than two cycles after the last offer");
+
+  a_offer_before_show :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) status_load |-> check_offer_lead >= 0)
+  else $error("fth_rm_drain: offer later than its status shows");
+
+  // Count ends at the offer
+  // The model extends every stamp to 64 bits by its age, so it needs no
+  // compare across a wrap. It follows the job at the ports, and only the offer
+  // of a job with a frame comes from the state.
+  logic [31:0] model_epoch_r;
+  logic [63:0] model_now;
+  logic [63:0] model_prev_r;  // last offer
+  logic        model_prev_valid_r;
+  logic        model_pending_r;  // taken with words, no beat loaded and no early end
+  logic        model_no_frame_r;
+  logic        model_in_status_r;
+  logic [63:0] model_offer_r;
+  logic [31:0] model_accept_r;
+  logic [31:0] model_loaded_r;
+  logic        model_end;  // the job ends without a frame in this cycle
+  logic        model_load;  // its first beat is loaded
+  logic [63:0] model_settle;
+  logic [63:0] model_later;
+  logic        model_entry;  // a job with a frame enters D_STATUS
+  logic [63:0] model_offer;
+
+  function automatic logic [63:0] model_time(input logic [31:0] stamp);
+    return model_now - 64'(i_now - stamp);
+  endfunction
+
+  assign model_now = {model_epoch_r, i_now};
+
+  always_comb begin
+    model_end    = 1'b0;
+    model_settle = model_now;
+    if (o_job_pop) begin
+      if (i_job.frame.code != JOB_OK || !i_job.words) begin
+        model_end    = 1'b1;
+        model_settle = model_time(i_job.frame.ready_cycle);
+      end else if (i_job_mark) begin
+        model_end    = 1'b1;
+        model_settle = model_time(i_job_mark_cycle);
+      end else begin
+        model_end = i_enc_abort;
+      end
+    end else if (model_pending_r) begin
+      model_end = i_enc_abort || (i_word_valid && i_word_poison && (!o_cb_tvalid || i_cb_tready));
+    end
+  end
+
+  assign model_load = i_word_valid && (!o_cb_tvalid || i_cb_tready);
+  assign model_later = (!model_prev_valid_r || model_settle > model_prev_r) ? model_settle :
+      model_prev_r;
+  assign model_entry = (state_r == D_STATUS) && !model_in_status_r && !model_no_frame_r;
+  assign model_offer = model_entry ? model_now + 64'd1 : model_offer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_epoch_r      <= '0;
+      model_prev_valid_r <= 1'b0;
+      model_pending_r    <= 1'b0;
+      model_in_status_r  <= 1'b0;
+    end else begin
+      if (i_now == '1) model_epoch_r <= model_epoch_r + 32'd1;
+      model_in_status_r <= (state_r == D_STATUS);
+      if (o_job_pop) begin
+        model_accept_r   <= i_job.frame.accept_cycle;
+        model_no_frame_r <= model_end;
+        model_pending_r  <= !model_end;
+      end else if (model_pending_r && (model_end || model_load)) begin
+        model_no_frame_r <= model_end;
+        model_pending_r  <= 1'b0;
+      end
+      if (model_end || model_entry) begin
+        model_offer_r      <= model_end ? model_later + 64'd2 : model_offer;
+        model_prev_r       <= model_end ? model_later + 64'd2 : model_offer;
+        model_prev_valid_r <= 1'b1;
+      end
+      if (status_load) model_loaded_r <= 32'(model_offer) - model_accept_r;
+    end
   end
 
   a_count_at_offer :
