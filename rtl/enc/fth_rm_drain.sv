@@ -335,8 +335,8 @@ module fth_rm_drain
 
   // Count ends at the offer
   // The model extends every stamp to 64 bits by its age, so it needs no
-  // compare across a wrap. It follows the job at the ports, and only the offer
-  // of a job with a frame comes from the state.
+  // compare across a wrap. It follows each job at the ports. Only the entry to
+  // D_STATUS of a job with a frame and the status load come from the state.
   logic [31:0] model_epoch_r;
   logic [63:0] model_now;
   logic [63:0] model_prev_r;  // last offer
@@ -358,7 +358,8 @@ module fth_rm_drain
     return model_now - 64'(i_now - stamp);
   endfunction
 
-  assign model_now = {model_epoch_r, i_now};
+  assign model_now  = {model_epoch_r, i_now};
+  assign model_load = i_word_valid && (!o_cb_tvalid || i_cb_tready);
 
   always_comb begin
     model_end    = 1'b0;
@@ -374,11 +375,10 @@ module fth_rm_drain
         model_end = i_enc_abort;
       end
     end else if (model_pending_r) begin
-      model_end = i_enc_abort || (i_word_valid && i_word_poison && (!o_cb_tvalid || i_cb_tready));
+      model_end = i_enc_abort || (model_load && i_word_poison);
     end
   end
 
-  assign model_load = i_word_valid && (!o_cb_tvalid || i_cb_tready);
   assign model_later = (!model_prev_valid_r || model_settle > model_prev_r) ? model_settle :
       model_prev_r;
   assign model_entry = (state_r == D_STATUS) && !model_in_status_r && !model_no_frame_r;
