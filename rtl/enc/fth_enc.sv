@@ -547,14 +547,16 @@ module fth_enc
 
     // Abort
     // A header taken in the pulse cycle leaves the table at the same edge, so
-    // that job stays with fth_rm. Every job left here takes the pulse cycle as
-    // its ready stamp, which the encoder replaces if it finishes with the job
-    // later.
+    // that job stays with fth_rm. A job that the abort ends takes the pulse
+    // cycle as its ready stamp, which the encoder replaces if it finishes with
+    // the job later. A job that already has an earlier code keeps its stamp.
     if (i_enc_abort) begin
       for (int j = 0; j < ENC_JOBS; j++) begin
         if (in_table(ENC_JOB_W'(j), head_idx, count)) begin
-          entry_r[j].aborted     <= 1'b1;
-          entry_r[j].ready_cycle <= i_now;
+          entry_r[j].aborted <= 1'b1;
+          if (!entry_r[j].axi_err && !entry_r[j].illegal && !entry_r[j].mem_err) begin
+            entry_r[j].ready_cycle <= i_now;
+          end
         end
       end
     end
