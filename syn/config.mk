@@ -128,6 +128,11 @@ fth_rm_pack_LIST := rtl/fth_rm.f
 fth_rm_fbuf_LIST := rtl/fth_rm.f
 fth_rm_fbuf_MACROS := fakeram7_64x256
 fth_rm_drain_LIST := rtl/fth_rm.f
+# The output job queue of fth_rm with its mark stamps, at the width of
+# fth_rm_out_job_t
+fth_rm_queue_LIST := rtl/fth_rm.f
+fth_rm_queue_TOP := fth_rm_fifo
+fth_rm_queue_PARAMS := WIDTH 106 DEPTH 4 MARK_STAMP 1
 
 # SYNTHESIS ONLY
 # Past the size of a layout run, so these are taken by make synth alone.
