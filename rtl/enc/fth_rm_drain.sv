@@ -310,6 +310,8 @@ module fth_rm_drain
     end else if (status_load) begin
       check_offer_r       <= offer_r;
       check_offer_valid_r <= 1'b1;
+    end else if (offer_old_r) begin
+      check_offer_valid_r <= 1'b0;  // too far back to compare by difference
     end
   end
 
