@@ -15,7 +15,7 @@ RM_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1
 	--x-assign unique --x-initial unique +incdir+dv/model \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: test-rm test-rm_chain build-rm
+.PHONY: test-rm build-rm
 
 build-rm: $(RM_BUILD)/Vtb_rm
 
@@ -24,14 +24,6 @@ test-rm: $(RM_BUILD)/Vtb_rm
 	  $(RM_BUILD)/Vtb_rm +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    +vectors_dir=dv/tests/cases || exit 1; \
 	done
-
-# Known failure: a failed header behind another one that waited for the port
-# counts part of that wait.
-test-rm_chain: $(RM_BUILD)/Vtb_rm
-	fail=0; for seed in $(RM_SEEDS); do \
-	  $(RM_BUILD)/Vtb_rm +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +vectors_dir=dv/tests/cases +held_chain || fail=1; \
-	done; exit $$fail
 
 $(RM_BUILD)/Vtb_rm: $(RM_DEPS)
 	@mkdir -p $(RM_BUILD)

@@ -109,23 +109,19 @@ module tb_rm;
   // status offers, in i_now cycles
   longint offer_latency = -1;  // last beat taken to status offer
   longint prev_offer = -1;
-  longint prev_shown = -1;
-  longint prev_taken = -1;  // the previous status left the port
-  bit prev_full_frame = 1'b0;
-  bit prev_failed_header = 1'b0;
-  string prev_name = "";
-  longint frame_offer = -1;  // whole frame two statuses back
   int waited_framed = 0;
-  int waited_no_frame = 0;
-  int waited_excess = 0;
-  longint excess_max = 0;
-  bit chain_strict = 1'b0;
-  int chain_late = 0;
-  longint chain_late_max = 0;
+  int exact_no_frame = 0;
+  int shown_late_no_frame = 0;
+  longint shown_late_max = 0;
+  int bounded_no_frame = 0;
+  int abort_at_take = 0;
+  int aborted_in_unit = 0;
+  int aborted_upstream = 0;
 
   // SCOREBOARD
   function automatic void on_take(rm_job job);
     job.take_cycle = cycle;
+    job.take_now = longint'(now);
     job.beats_total = (job.e + 63) / 64;
     job.beats_seen = 0;
     job.cut_pending = 1'b0;
@@ -192,22 +188,19 @@ module tb_rm;
     job.beats_seen++;
   endfunction
 
-  // A status that shows at a free port was offered in that cycle, unless it
-  // belongs to a job without a frame and the status ahead left the port after
-  // its own offer. Such a job follows the offer ahead, not the show, so it is
-  // bounded like a status shown behind another. A whole frame behind another
-  // status still follows its last beat by the measured latency.
+  // A whole frame is offered the measured latency after its last beat is
+  // taken. A job without a frame is offered two cycles after the later of the
+  // previous offer and its settle cycle, however late its status shows. The
+  // ports do not show when a buffer error before the first beat settles, so
+  // that count is only bounded.
   function automatic void on_status(fth_status_t status, bit port_busy);
     rm_job       job;
     fth_status_t expected;
-    longint      offset;
     longint      shown;
     longint      accept;
-    longint      last_accept;
     longint      offer;
-    bit          full_frame;
-    bit          no_frame;
-    bit          queued;
+    longint      start;
+    bit          counted;
     if (taken_q.size() == 0) begin
       check(1'b0, "status with no job");
       return;
@@ -218,99 +211,87 @@ module tb_rm;
     expected.ring_idx = job.ring_idx;
     expected.code     = job.expect_code;
     expected.seq_tag  = 16'(job.tag);
-    expected.cycles   = now - job.accept_cycle;
+    shown             = longint'(now);
+    accept            = longint'(job.accept_cycle);
+    counted           = 1'b0;
 
     // offer cycle
-    offset      = cycle - longint'(now);
-    shown       = longint'(now);
-    accept      = longint'(job.accept_cycle);
-    last_accept = job.last_accept_cycle - offset;
-    full_frame  = (job.expect_code == JOB_OK);
-    no_frame    = (job.beats_seen == 0);
-    queued      = port_busy || (no_frame && prev_taken > prev_offer);
-    if (!queued) begin
-      offer = shown;
-      if (full_frame) begin
-        if (offer_latency < 0) offer_latency = shown - last_accept;
-        check(shown - last_accept == offer_latency, $sformatf(
-              "%s status offered %0d cycles after its last beat, earlier frames %0d",
-              job.name, shown - last_accept, offer_latency));
-      end
-    end else if (full_frame) begin
+    if (job.beats_seen > 0 && job.expect_code == JOB_OK) begin
+      if (offer_latency < 0 && !port_busy) offer_latency = shown - job.last_accept_now;
       check(offer_latency >= 0, $sformatf(
             "%s status waited before any offer latency was measured", job.name));
-      offer = last_accept + offer_latency;
-      expected.cycles = 32'(offer - accept);
-      waited_framed++;
-    end else begin
-      offer = accept + longint'(status.cycles);
-      check(offer <= shown && offer > prev_offer && (job.beats_seen == 0 || offer > last_accept),
-            $sformatf(
-            "%s status cycles %0d outside %0d to %0d (previous offer %0d, last beat %0d)",
-            job.name,
-            status.cycles,
-            prev_offer + 1 - accept,
-            shown - accept,
-            prev_offer - accept,
-            (job.beats_seen == 0) ? -1 : last_accept - accept
-            ));
-      expected.cycles = status.cycles;
-    end
-
-    // jobs without a frame behind a held status
-    if (no_frame && queued) begin
-      longint excess;
-      excess = offer - (prev_offer + offer_latency);
-      waited_no_frame++;
-      if (excess > 0) waited_excess++;
-      if (excess > excess_max) excess_max = excess;
-
-      // A failed header is in the drain before a whole frame ahead of it
-      // ends, so nothing but the port can delay its offer past the latency.
-      if (job.code != JOB_OK && prev_full_frame && job.take_cycle - offset < prev_offer) begin
-        check(excess <= 0, $sformatf(
-              "%s status cycles %0d, expected %0d: offered %0d cycles after the status ahead (latency %0d), so the count includes a wait for the port",
+      offer = job.last_accept_now + offer_latency;
+      if (port_busy) begin
+        check(shown >= offer, $sformatf(
+              "%s status shown %0d cycles after its last beat, before its offer %0d cycles after",
               job.name,
-              status.cycles,
-              prev_offer + offer_latency - accept,
-              offer - prev_offer,
+              shown - job.last_accept_now,
+              offer_latency
+              ));
+        waited_framed++;
+      end else begin
+        check(shown == offer, $sformatf(
+              "%s status offered %0d cycles after its last beat, earlier frames %0d",
+              job.name,
+              shown - job.last_accept_now,
               offer_latency
               ));
       end
+    end else if (job.beats_seen > 0) begin
+      // The rest of a cut frame is read and dropped before its offer.
+      start = job.last_accept_now + ((offer_latency < 0) ? 1 : offer_latency);
+      offer = port_busy ? accept + longint'(status.cycles) : shown;
+      check(offer >= start && offer <= shown, $sformatf(
+            "%s cut frame status cycles %0d outside %0d to %0d",
+            job.name,
+            status.cycles,
+            start - accept,
+            shown - accept
+            ));
+      counted = port_busy;
+    end else if (job.settle_now >= 0) begin
+      start = (prev_offer > job.settle_now) ? prev_offer : job.settle_now;
+      offer = start + 2;
+      check(shown >= offer, $sformatf(
+            "%s status shown in cycle %0d, before its offer in %0d (settled %0d, previous offer %0d)",
+            job.name,
+            shown,
+            offer,
+            job.settle_now,
+            prev_offer
+            ));
+      exact_no_frame++;
+      if (shown > offer) shown_late_no_frame++;
+      if (shown - offer > shown_late_max) shown_late_max = shown - offer;
+      check(longint'(status.cycles) == offer - accept, $sformatf(
+            "%s status cycles %0d, expected %0d: settled %0d, previous offer %0d, shown %0d (cycles from acceptance)",
+            job.name,
+            status.cycles,
+            offer - accept,
+            job.settle_now - accept,
+            (prev_offer < 0) ? -1 : prev_offer - accept,
+            shown - accept
+            ));
+      counted = 1'b1;
+    end else begin
+      start = job.take_now;
+      if (job.fault_now > start) start = job.fault_now;
+      if (prev_offer > start) start = prev_offer;
+      offer = accept + longint'(status.cycles);
+      check(offer >= start + 2 && offer <= shown, $sformatf(
+            "%s status cycles %0d outside %0d to %0d (taken %0d, previous offer %0d)",
+            job.name,
+            status.cycles,
+            start + 2 - accept,
+            shown - accept,
+            job.take_now - accept,
+            (prev_offer < 0) ? -1 : prev_offer - accept
+            ));
+      counted = 1'b1;
+      bounded_no_frame++;
     end
-
-    // two failed headers behind a whole frame
-    // Both were taken before the frame's offer, so the second one waits in
-    // the unit and must be offered the latency after the first. fth_rm misses
-    // this when the first waited for the port, because the second then reaches
-    // the drain late and part of that wait is counted. That known limit is
-    // counted here and fails only in the held_chain run.
-    if (job.code != JOB_OK && prev_failed_header && frame_offer >= 0 &&
-        job.take_cycle - offset < frame_offer) begin
-      longint excess;
-      excess = offer - (prev_offer + offer_latency);
-      if (excess > 0 && !chain_strict && prev_shown > prev_offer) begin
-        chain_late++;
-        if (excess > chain_late_max) chain_late_max = excess;
-      end else begin
-        check(excess <= 0, $sformatf(
-              "%s status cycles %0d, expected %0d: offered %0d cycles after %s ahead, which showed %0d cycles after its offer",
-              job.name,
-              status.cycles,
-              prev_offer + offer_latency - accept,
-              offer - prev_offer,
-              prev_name,
-              prev_shown - prev_offer
-              ));
-      end
-    end
-
-    frame_offer        = prev_full_frame ? prev_offer : -1;
-    prev_offer         = offer;
-    prev_shown         = shown;
-    prev_full_frame    = full_frame;
-    prev_failed_header = (job.code != JOB_OK);
-    prev_name          = job.name;
+    expected.cycles = counted ? status.cycles : 32'(offer - accept);
+    prev_offer = offer;
 
     check(status == expected, $sformatf(
           "%s status ring %0d code %0d tag %0d cycles %0d, expected ring %0d code %0d tag %0d cycles %0d",
@@ -353,6 +334,8 @@ module tb_rm;
         end
         job.stream_done = 1'b1;
         job.last_accept_cycle = cycle;
+        job.settle_now = longint'(now);
+        aborted_in_unit++;
         no_frames++;
       end else begin
         job.cut_pending = 1'b1;
@@ -371,15 +354,10 @@ module tb_rm;
       cw_valid    <= 1'b0;
       cb_tready   <= 1'b0;
       estat_ready <= 1'b0;
-      beat_hold = 1'b0;
-      stat_hold = 1'b0;
+      beat_hold  = 1'b0;
+      stat_hold  = 1'b0;
       stat_shown = 1'b0;
       prev_offer = -1;
-      prev_shown = -1;
-      prev_taken = -1;
-      prev_full_frame = 1'b0;
-      prev_failed_header = 1'b0;
-      frame_offer = -1;
     end else begin
       if (ecc_corr) corr_seen++;
       if (ecc_uncorr) uncorr_seen++;
@@ -403,6 +381,7 @@ module tb_rm;
           last_accept_cycle = cycle;
           if (cb_tlast && last_beat_job != null) begin
             last_beat_job.last_accept_cycle = cycle;
+            last_beat_job.last_accept_now = longint'(now);
             last_beat_job = null;
           end
         end
@@ -414,16 +393,19 @@ module tb_rm;
       if (estat_valid) begin
         if (stat_hold) check(stat_prev == estat, "status changed under backpressure");
         else on_status(estat, stat_shown);
-        if (estat_ready) prev_taken = longint'(now);
       end
       stat_hold  = estat_valid && !estat_ready;
       stat_shown = estat_valid;
-      stat_prev = estat;
+      stat_prev  = estat;
 
       // abort
       if (enc_abort) begin
         foreach (src_q[i]) begin
-          if (src_q[i].code == JOB_OK) src_q[i].code = JOB_ABORTED;
+          if (src_q[i].code == JOB_OK) begin
+            src_q[i].code = JOB_ABORTED;
+            src_q[i].abort_now = longint'(now);
+            aborted_upstream++;
+          end
         end
         on_abort();
       end
@@ -431,7 +413,7 @@ module tb_rm;
       // next header
       if (offered == null && src_q.size() > 0 && $urandom_range(99) >= src_gap_pct) begin
         offered = src_q.pop_front();
-        offered.accept_cycle = now;
+        stamp_ready(offered);
         frame_valid <= 1'b1;
         frame       <= offered.header();
       end
@@ -461,12 +443,46 @@ module tb_rm;
     return job;
   endfunction
 
+  // The stand-in accepts a job when it is added.
   function automatic void add(rm_job job);
-    job.id       = job_count;
-    job.ring_idx = 8'(job_count);
-    job.tag      = 8'($urandom());
+    job.id           = job_count;
+    job.ring_idx     = 8'(job_count);
+    job.tag          = 8'($urandom());
+    job.accept_cycle = now;
     job_count++;
     src_q.push_back(job);
+  endfunction
+
+  // Settle stamp of a header about to be offered, as fth_enc sets it. A
+  // failed read settles at acceptance and a job that the stand-in aborted at
+  // the pulse or later. Other failed headers settle anywhere from acceptance
+  // to the offer, often long before it. A JOB_OK header gets a value that the
+  // unit must ignore.
+  function automatic void stamp_ready(rm_job job);
+    longint from;
+    longint span;
+    longint ready;
+    int     pick;
+    from = (job.abort_now >= 0) ? job.abort_now : longint'(job.accept_cycle);
+    span = longint'(now) - from;
+    pick = $urandom_range(3);
+    if (job.code == JOB_OK) begin
+      if (pick == 0) ready = longint'($urandom());
+      else if (pick == 1) ready = longint'(job.accept_cycle);
+      else ready = longint'(now) + longint'($urandom_range(0, 300));
+    end else if (job.code == JOB_AXI_ERROR && job.abort_now < 0) begin
+      ready = from;
+    end else if (pick == 0) begin
+      ready = from;
+    end else if (pick == 1) begin
+      ready = from + longint'($urandom_range(0, 32'((span > 40) ? 40 : span)));
+    end else if (pick == 2) begin
+      ready = longint'(now);
+    end else begin
+      ready = from + longint'($urandom_range(0, 32'(span)));
+    end
+    job.ready_cycle = 32'(ready);
+    if (job.code != JOB_OK) job.settle_now = ready;
   endfunction
 
   function automatic rm_job random_job(string name);
@@ -635,53 +651,88 @@ module tb_rm;
 
   // Status READY stays low while two frames and a run of failed headers
   // queue, so every failed header but the first waits behind another one.
-  task automatic held_chain();
+  task automatic held_round(string name, int failed_count, int ready_after);
     rm_job job;
-    ready_pct   = 100;
-    src_gap_pct = 0;
-    for (int round = 0; round < 4; round++) begin
-      int waited;
-      int hold;
-      stat_ready_pct = 0;
-      add(short_job("chain_first"));
-      job = short_job("chain_second");
-      add(job);
-      add(failed_job(JOB_ILLEGAL, "chain_illegal"));
-      add(failed_job(JOB_AXI_ERROR, "chain_axi_error"));
-      if (round % 2 == 1) add(failed_job(JOB_ILLEGAL, "chain_illegal_last"));
+    int    waited;
+    stat_ready_pct = 0;
+    add(short_job({name, "_first"}));
+    job = short_job({name, "_second"});
+    add(job);
+    for (int i = 0; i < failed_count; i++) begin
+      if (i % 2 == 0) add(failed_job(JOB_ILLEGAL, {name, "_illegal"}));
+      else add(failed_job(JOB_AXI_ERROR, {name, "_axi_error"}));
+    end
+    waited = 0;
+    while ((job.last_accept_cycle < 0 || taken_q.size() > 0 && src_q.size() > 0) &&
+           waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(job.last_accept_cycle >= 0, $sformatf(
+          "%s_second: last beat never taken with the status port held", name));
+    wait_cycles($urandom_range(4, 60));
+    stat_ready_pct = ready_after;
+    wait_done(name);
+  endtask
+
+  // A pulse while the first status waits for ring space and jobs with and
+  // without a frame queue behind it, in the unit and, in the later rounds,
+  // in the stand-in as well. In odd rounds the pulse falls in the cycle a
+  // JOB_OK header is taken, if one is.
+  task automatic abort_wait_round(int round);
+    rm_job         job;
+    int            waited;
+    fth_job_code_e codes  [$];
+    stat_ready_pct = 0;
+    job = short_job("wait_first");
+    add(job);
+    codes = '{JOB_OK, JOB_OK, JOB_OK, JOB_ILLEGAL, JOB_AXI_ERROR, JOB_MEM_ERROR, JOB_OK};
+    if (round >= 4) codes = {codes, JOB_OK, JOB_ILLEGAL, JOB_OK, JOB_AXI_ERROR, JOB_OK, JOB_OK};
+    codes.shuffle();
+    foreach (codes[i]) begin
+      case (codes[i])
+        JOB_ILLEGAL: add(failed_job(JOB_ILLEGAL, "wait_illegal"));
+        JOB_AXI_ERROR: add(failed_job(JOB_AXI_ERROR, "wait_axi_error"));
+        JOB_MEM_ERROR: add(failed_job(JOB_MEM_ERROR, "wait_mem_error"));
+        default: add(short_job("wait_ok"));
+      endcase
+    end
+    waited = 0;
+    while (job.last_accept_cycle < 0 && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(job.last_accept_cycle >= 0,
+          "wait_first: last beat never taken with the status port held");
+    @(negedge clk);
+    if (round % 2 == 1) begin
+      add(short_job("wait_take"));
       waited = 0;
-      while ((job.last_accept_cycle < 0 || taken_q.size() > 0 && src_q.size() > 0) &&
-             waited < TIMEOUT) begin
-        @(posedge clk);
+      while (!(frame_valid && frame_ready && offered != null && offered.code == JOB_OK) &&
+             waited < 300) begin
+        @(negedge clk);
         waited++;
       end
-      check(job.last_accept_cycle >= 0,
-            "chain_second: last beat never taken with the status port held");
-      hold = $urandom_range(4, 60);
-      $display(
-          "tb_rm: held_chain round %0d: frames, then %0d failed headers, READY low for %0d more cycles",
-          round, (round % 2 == 1) ? 3 : 2, hold);
-      wait_cycles(hold);
-      stat_ready_pct = (round < 2) ? 100 : 30;
-      wait_done("held_chain");
+      if (waited < 300) abort_at_take++;
+    end else begin
+      repeat ((round % 4 == 0) ? $urandom_range(0, 40) : $urandom_range(80, 150)) @(negedge clk);
     end
-    stat_ready_pct = 70;
-    ready_pct      = 70;
-    src_gap_pct    = 20;
+    enc_abort = 1'b1;
+    @(negedge clk);
+    enc_abort = 1'b0;
+    wait_cycles($urandom_range(4, 60));
+    stat_ready_pct = (round % 4 < 2) ? 100 : 30;
+    wait_done("abort_wait");
   endtask
 
   function automatic void finish_run();
     $display("tb_rm: %0d statuses, %0d full frames, %0d cut, %0d without a frame", statuses,
              frames_done, cuts, no_frames);
-    $display("tb_rm: status offered %0d cycles after the last beat", offer_latency);
+    $display("tb_rm: status offered %0d cycles after the last beat, %0d whole frames shown later",
+             offer_latency, waited_framed);
     $display(
-        "tb_rm: %0d whole frames shown behind a status, %0d jobs without a frame behind a held status, %0d of those offered past the previous offer plus %0d, by up to %0d cycles",
-        waited_framed, waited_no_frame, waited_excess, offer_latency, excess_max);
-    if (!chain_strict) begin
-      $display(
-          "tb_rm: %0d failed headers offered late behind a failed header that waited, by up to %0d cycles (known limit, not failed)",
-          chain_late, chain_late_max);
-    end
+        "tb_rm: %0d counts of jobs without a frame checked exactly, %0d of them shown after the offer, by up to %0d cycles, and %0d bounded",
+        exact_no_frame, shown_late_no_frame, shown_late_max, bounded_no_frame);
     $display("tb_rm: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_rm: %0d checks failed", failed);
     $finish;
@@ -700,8 +751,10 @@ module tb_rm;
     int     corr_before;
     int     uncorr_before;
     longint release_cycle;
-    int     a_values      [4];
-    int     e_values      [6];
+    int     before_unit;
+    int     before_upstream;
+    int     a_values        [4];
+    int     e_values        [6];
 
     e_values = '{8192, 4096, 1024, 512, 256, 128};
     if (!$value$plusargs("vectors_dir=%s", vector_dir)) vector_dir = "dv/tests/cases";
@@ -721,6 +774,7 @@ module tb_rm;
     job.tag      = 8'hA5;
     job_count++;
     job.accept_cycle = 0;
+    stamp_ready(job);
     offered = job;
     frame = job.header();
     frame_valid = 1'b1;
@@ -733,16 +787,6 @@ module tb_rm;
           "header taken in cycle %0d, reset ended in cycle %0d", header_take_cycle, release_cycle));
     wait_done("first");
     report_test("first_cycle", before_pass, before_fail);
-
-    // runs of failed headers behind a held status, alone
-    if ($test$plusargs("held_chain")) begin
-      chain_strict = 1'b1;
-      before_pass  = passed;
-      before_fail  = failed;
-      held_chain();
-      report_test("held_chain", before_pass, before_fail);
-      finish_run();
-    end
 
     // vectors
     before_pass = passed;
@@ -870,28 +914,31 @@ module tb_rm;
     ready_pct   = 100;
     src_gap_pct = 0;
     for (int round = 0; round < 8; round++) begin
-      int waited;
-      stat_ready_pct = 0;
-      add(short_job("held_first"));
-      job = short_job("held_second");
-      add(job);
-      add(failed_job(JOB_ILLEGAL, "held_illegal"));
-      if (round % 2 == 0) add(failed_job(JOB_AXI_ERROR, "held_axi_error"));
-      waited = 0;
-      while ((job.last_accept_cycle < 0 || taken_q.size() > 0 && src_q.size() > 0) &&
-             waited < TIMEOUT) begin
-        @(posedge clk);
-        waited++;
-      end
-      check(job.last_accept_cycle >= 0, "held_second: last beat never taken with the status port held");
-      wait_cycles($urandom_range(4, 60));
-      stat_ready_pct = (round < 4) ? 100 : 30;
-      wait_done("held");
+      held_round("held", (round % 2 == 0) ? 2 : 1, (round < 4) ? 100 : 30);
     end
+    report_test("held_status", before_pass, before_fail);
+
+    // runs of failed headers behind a held status
+    before_pass = passed;
+    before_fail = failed;
+    for (int round = 0; round < 4; round++) begin
+      held_round("chain", (round % 2 == 1) ? 3 : 2, (round < 2) ? 100 : 30);
+    end
+    report_test("held_chain", before_pass, before_fail);
+
+    // abort while a status waits for ring space
+    before_pass = passed;
+    before_fail = failed;
+    before_unit = aborted_in_unit;
+    before_upstream = aborted_upstream;
+    for (int round = 0; round < 8; round++) abort_wait_round(round);
     stat_ready_pct = 70;
     ready_pct      = 70;
     src_gap_pct    = 20;
-    report_test("held_status", before_pass, before_fail);
+    $display(
+        "tb_rm: abort_wait: %0d jobs aborted in the unit, %0d upstream, %0d pulses in a take cycle",
+        aborted_in_unit - before_unit, aborted_upstream - before_upstream, abort_at_take);
+    report_test("abort_wait", before_pass, before_fail);
 
     // abort before any beat
     before_pass = passed;
@@ -962,6 +1009,7 @@ module tb_rm;
     u_dut.u_cw_store.flip_bit(u_dut.walk_bank_r, 4'($urandom_range(0, 15)), 6'($urandom_range(0, 63
                               )));
     job.mem_fault = 1'b1;
+    job.fault_now = longint'(now);
     job.expect_code = JOB_MEM_ERROR;
     ready_pct = 70;
     wait_done("flip_cw");
@@ -1019,6 +1067,7 @@ module tb_rm;
     @(negedge clk);
     offered = job;
     job.accept_cycle = 0;
+    stamp_ready(job);
     frame = job.header();
     frame_valid = 1'b1;
     cw_valid = 1'b0;

@@ -15,6 +15,7 @@ package tb_rm_pkg;
     bit            [ 7:0] tag;
     bit            [ 7:0] ring_idx;
     bit            [31:0] accept_cycle;
+    bit            [31:0] ready_cycle;
     bit                   payload                                                      [];
     bit                   d                                                            [];
     bit                   coded                                                        [];
@@ -32,11 +33,23 @@ package tb_rm_pkg;
     longint               last_offer_cycle;
     longint               last_accept_cycle;
 
+    // i_now cycles of the count rule
+    longint               abort_now;  // the stand-in marked it JOB_ABORTED
+    longint               take_now;
+    longint               last_accept_now;
+    longint               settle_now;  // outcome settled, when the ports show it
+    longint               fault_now;  // error planted before its first beat
+
     function new(string name = "job");
       this.name = name;
       code = JOB_OK;
       last_accept_cycle = -1;
       first_beat_cycle = -1;
+      abort_now = -1;
+      take_now = -1;
+      last_accept_now = -1;
+      settle_now = -1;
+      fault_now = -1;
     endfunction
 
     // Codeword and transmitted bits of a UCI payload. Returns 0 outside the
@@ -74,6 +87,7 @@ package tb_rm_pkg;
       frame.mode         = fth_rm_mode_e'(mode);
       frame.code         = code;
       frame.accept_cycle = accept_cycle;
+      frame.ready_cycle  = ready_cycle;
       return frame;
     endfunction
 
