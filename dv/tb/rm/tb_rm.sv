@@ -470,7 +470,7 @@ module tb_rm;
       if (pick == 0) ready = longint'($urandom());
       else if (pick == 1) ready = longint'(job.accept_cycle);
       else ready = longint'(now) + longint'($urandom_range(0, 300));
-    end else if (job.code == JOB_AXI_ERROR && job.abort_now < 0) begin
+    end else if (job.code == JOB_AXI_ERROR) begin
       ready = from;
     end else if (pick == 0) begin
       ready = from;
