@@ -15,7 +15,7 @@ RM_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1
 	--x-assign unique --x-initial unique +incdir+dv/model \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: test-rm build-rm
+.PHONY: test-rm test-rm_time build-rm
 
 build-rm: $(RM_BUILD)/Vtb_rm
 
@@ -24,6 +24,12 @@ test-rm: $(RM_BUILD)/Vtb_rm
 	  $(RM_BUILD)/Vtb_rm +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    +vectors_dir=dv/tests/cases || exit 1; \
 	done
+
+test-rm_time: $(RM_BUILD)/Vtb_rm
+	fail=0; for seed in $(RM_SEEDS); do \
+	  $(RM_BUILD)/Vtb_rm +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +vectors_dir=dv/tests/cases +time_only || fail=1; \
+	done; exit $$fail
 
 $(RM_BUILD)/Vtb_rm: $(RM_DEPS)
 	@mkdir -p $(RM_BUILD)

@@ -58,10 +58,21 @@ module tb_rm;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // i_now carries the low bits of an unwrapped count, which can skip ahead
+  // over an idle stretch
+  longint now_long;
+  longint now_skip = 0;
+
   always @(posedge clk) begin
-    if (!rst_n) now <= '0;
-    else now <= now + 32'd1;
+    if (!rst_n) begin
+      now_long <= 0;
+    end else begin
+      now_long <= now_long + 1 + now_skip;
+      now_skip = 0;
+    end
   end
+
+  assign now = now_long[31:0];
 
   // CHECKS
   int passed = 0;
@@ -121,7 +132,7 @@ module tb_rm;
   // SCOREBOARD
   function automatic void on_take(rm_job job);
     job.take_cycle = cycle;
-    job.take_now = longint'(now);
+    job.take_now = now_long;
     job.beats_total = (job.e + 63) / 64;
     job.beats_seen = 0;
     job.cut_pending = 1'b0;
@@ -211,8 +222,8 @@ module tb_rm;
     expected.ring_idx = job.ring_idx;
     expected.code     = job.expect_code;
     expected.seq_tag  = 16'(job.tag);
-    shown             = longint'(now);
-    accept            = longint'(job.accept_cycle);
+    shown             = now_long;
+    accept            = job.accept_now;
     counted           = 1'b0;
 
     // offer cycle
@@ -334,7 +345,7 @@ module tb_rm;
         end
         job.stream_done = 1'b1;
         job.last_accept_cycle = cycle;
-        job.settle_now = longint'(now);
+        job.settle_now = now_long;
         aborted_in_unit++;
         no_frames++;
       end else begin
@@ -381,7 +392,7 @@ module tb_rm;
           last_accept_cycle = cycle;
           if (cb_tlast && last_beat_job != null) begin
             last_beat_job.last_accept_cycle = cycle;
-            last_beat_job.last_accept_now = longint'(now);
+            last_beat_job.last_accept_now = now_long;
             last_beat_job = null;
           end
         end
@@ -403,7 +414,7 @@ module tb_rm;
         foreach (src_q[i]) begin
           if (src_q[i].code == JOB_OK) begin
             src_q[i].code = JOB_ABORTED;
-            src_q[i].abort_now = longint'(now);
+            src_q[i].abort_now = now_long;
             aborted_upstream++;
           end
         end
@@ -448,7 +459,8 @@ module tb_rm;
     job.id           = job_count;
     job.ring_idx     = 8'(job_count);
     job.tag          = 8'($urandom());
-    job.accept_cycle = now;
+    job.accept_now   = now_long;
+    job.accept_cycle = 32'(now_long);
     job_count++;
     src_q.push_back(job);
   endfunction
@@ -463,13 +475,13 @@ module tb_rm;
     longint span;
     longint ready;
     int     pick;
-    from = (job.abort_now >= 0) ? job.abort_now : longint'(job.accept_cycle);
-    span = longint'(now) - from;
+    from = (job.abort_now >= 0) ? job.abort_now : job.accept_now;
+    span = now_long - from;
     pick = $urandom_range(3);
     if (job.code == JOB_OK) begin
       if (pick == 0) ready = longint'($urandom());
-      else if (pick == 1) ready = longint'(job.accept_cycle);
-      else ready = longint'(now) + longint'($urandom_range(0, 300));
+      else if (pick == 1) ready = job.accept_now;
+      else ready = now_long + longint'($urandom_range(0, 300));
     end else if (job.code == JOB_AXI_ERROR) begin
       ready = from;
     end else if (pick == 0) begin
@@ -477,7 +489,7 @@ module tb_rm;
     end else if (pick == 1) begin
       ready = from + longint'($urandom_range(0, 32'((span > 40) ? 40 : span)));
     end else if (pick == 2) begin
-      ready = longint'(now);
+      ready = now_long;
     end else begin
       ready = from + longint'($urandom_range(0, 32'(span)));
     end
@@ -725,6 +737,84 @@ module tb_rm;
     wait_done("abort_wait");
   endtask
 
+  // Lets i_now run on over a stretch in which no port moves. It moves in
+  // steps of 2^28 with two cycles between, so that a unit that compares it
+  // with its own stamps in every cycle sees each part of the stretch.
+  task automatic skip_time(longint cycles);
+    longint left;
+    left = cycles;
+    while (left > 0) begin
+      @(negedge clk);
+      now_skip = (left > (64'd1 << 28)) ? (64'd1 << 28) : left;
+      left -= now_skip;
+      @(negedge clk);
+    end
+  endtask
+
+  function automatic longint skip_to_wrap(int margin);
+    longint low;
+    low = now_long & 64'hFFFF_FFFF;
+    return 64'h1_0000_0000 - longint'(margin) - low - 1;
+  endfunction
+
+  task automatic time_cases();
+    rm_job job;
+    ready_pct   = 100;
+    src_gap_pct = 0;
+
+    // wrap of i_now under a run of jobs
+    wait_done("wrap");
+    skip_time(skip_to_wrap($urandom_range(20, 300)));
+    for (int i = 0; i < 12; i++) begin
+      case (i % 4)
+        0: add(failed_job(JOB_ILLEGAL, "wrap_illegal"));
+        1: add(failed_job(JOB_AXI_ERROR, "wrap_axi_error"));
+        default: add(short_job("wrap_ok"));
+      endcase
+    end
+    wait_cycles($urandom_range(20, 120));
+    pulse_abort();
+    add(failed_job(JOB_ILLEGAL, "wrap_illegal"));
+    add(short_job("wrap_ok"));
+    wait_done("wrap");
+    $display("tb_rm: i_now %08h after the wrap", now);
+
+    // long idle with the unit empty
+    skip_time(64'h8000_0000 + longint'($urandom_range(0, 1 << 29)));
+    add(failed_job(JOB_AXI_ERROR, "idle_axi_error"));
+    wait_done("idle");
+    skip_time(64'h8000_0000 + longint'($urandom_range(0, 1 << 29)));
+    add(failed_job(JOB_ILLEGAL, "idle_illegal"));
+    add(short_job("idle_ok"));
+    wait_done("idle");
+
+    // header held upstream over a long idle, its count still below 2^31
+    src_gap_pct = 100;
+    add(failed_job(JOB_MEM_ERROR, "idle_upstream"));
+    wait_cycles(4);
+    skip_time(64'h4000_0000 + longint'($urandom_range(0, 1 << 29)));
+    src_gap_pct = 0;
+    wait_done("idle_upstream");
+
+    // status held for ring space over a long idle
+    stat_ready_pct = 0;
+    job = short_job("idle_held");
+    add(job);
+    while (job.last_accept_cycle < 0) @(posedge clk);
+    wait_cycles(10);
+    skip_time(64'h8000_0000 + longint'($urandom_range(0, 1 << 29)));
+    add(failed_job(JOB_AXI_ERROR, "idle_held_axi_error"));
+    add(short_job("idle_held_next"));
+    add(failed_job(JOB_ILLEGAL, "idle_held_illegal"));
+    wait_cycles(20);
+    stat_ready_pct = 100;
+    wait_done("idle_held");
+
+    stat_ready_pct = 70;
+    ready_pct      = 70;
+    src_gap_pct    = 20;
+  endtask
+
   function automatic void finish_run();
     $display("tb_rm: %0d statuses, %0d full frames, %0d cut, %0d without a frame", statuses,
              frames_done, cuts, no_frames);
@@ -774,6 +864,7 @@ module tb_rm;
     job.tag      = 8'hA5;
     job_count++;
     job.accept_cycle = 0;
+    job.accept_now   = 0;
     stamp_ready(job);
     offered = job;
     frame = job.header();
@@ -787,6 +878,15 @@ module tb_rm;
           "header taken in cycle %0d, reset ended in cycle %0d", header_take_cycle, release_cycle));
     wait_done("first");
     report_test("first_cycle", before_pass, before_fail);
+
+    // i_now wrap and long stretches without an offer, alone
+    if ($test$plusargs("time_only")) begin
+      before_pass = passed;
+      before_fail = failed;
+      time_cases();
+      report_test("time", before_pass, before_fail);
+      finish_run();
+    end
 
     // vectors
     before_pass = passed;
@@ -1009,7 +1109,7 @@ module tb_rm;
     u_dut.u_cw_store.flip_bit(u_dut.walk_bank_r, 4'($urandom_range(0, 15)), 6'($urandom_range(0, 63
                               )));
     job.mem_fault = 1'b1;
-    job.fault_now = longint'(now);
+    job.fault_now = now_long;
     job.expect_code = JOB_MEM_ERROR;
     ready_pct = 70;
     wait_done("flip_cw");
@@ -1067,6 +1167,7 @@ module tb_rm;
     @(negedge clk);
     offered = job;
     job.accept_cycle = 0;
+    job.accept_now = 0;
     stamp_ready(job);
     frame = job.header();
     frame_valid = 1'b1;

@@ -33,7 +33,8 @@ package tb_rm_pkg;
     longint               last_offer_cycle;
     longint               last_accept_cycle;
 
-    // i_now cycles of the count rule
+    // i_now cycles of the count rule, unwrapped
+    longint               accept_now;
     longint               abort_now;  // the stand-in marked it JOB_ABORTED
     longint               take_now;
     longint               last_accept_now;
@@ -45,6 +46,7 @@ package tb_rm_pkg;
       code = JOB_OK;
       last_accept_cycle = -1;
       first_beat_cycle = -1;
+      accept_now = 0;
       abort_now = -1;
       take_now = -1;
       last_accept_now = -1;
