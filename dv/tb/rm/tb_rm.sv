@@ -764,7 +764,7 @@ module tb_rm;
 
     // wrap of i_now under a run of jobs
     wait_done("wrap");
-    skip_time(skip_to_wrap($urandom_range(20, 300)));
+    skip_time(skip_to_wrap($urandom_range(10, 80)));
     for (int i = 0; i < 12; i++) begin
       case (i % 4)
         0: add(failed_job(JOB_ILLEGAL, "wrap_illegal"));
@@ -777,7 +777,8 @@ module tb_rm;
     add(failed_job(JOB_ILLEGAL, "wrap_illegal"));
     add(short_job("wrap_ok"));
     wait_done("wrap");
-    $display("tb_rm: i_now %08h after the wrap", now);
+    check(now < 32'h8000_0000, $sformatf("wrap: i_now %08h at the end, no wrap under the jobs", now
+          ));
 
     // long idle with the unit empty
     skip_time(64'h8000_0000 + longint'($urandom_range(0, 1 << 29)));
