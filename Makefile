@@ -27,7 +27,7 @@ endif
 TESTS := mem vectors model model_proof frz llr pbch csr dma srch_model path path_proof crc crc_proof engine engine_proof srch enc rm ras top_main top_reset
 # Tests that fail today. They run after the others and report, and the
 # release notes list them.
-KNOWN_FAIL := rm_chain
+KNOWN_FAIL :=
 
 -include $(wildcard dv/tb/*/*.mk)
 -include dv/coverage/coverage.mk

@@ -340,6 +340,7 @@ module fth_rm_drain
   // compare across a wrap. It follows each job at the ports. Only the entry to
   // D_STATUS of a job with a frame and the status load come from the state.
   logic [31:0] model_epoch_r;
+  logic [31:0] model_last_now_r;
   logic [63:0] model_now;
   logic [63:0] model_prev_r;  // last offer
   logic        model_prev_valid_r;
@@ -356,11 +357,15 @@ module fth_rm_drain
   logic        model_entry;  // a job with a frame enters D_STATUS
   logic [63:0] model_offer;
 
+  // The age is taken in 32 bits, before it is widened.
   function automatic logic [63:0] model_time(input logic [31:0] stamp);
-    return model_now - 64'(i_now - stamp);
+    logic [31:0] age;
+    age = i_now - stamp;
+    return model_now - 64'(age);
   endfunction
 
-  assign model_now  = {model_epoch_r, i_now};
+  // A testbench can step i_now by more than one, so a wrap is any step down.
+  assign model_now  = {model_epoch_r + 32'(i_now < model_last_now_r), i_now};
   assign model_load = i_word_valid && (!o_cb_tvalid || i_cb_tready);
 
   always_comb begin
@@ -386,6 +391,8 @@ module fth_rm_drain
   assign model_entry = (state_r == D_STATUS) && !model_in_status_r && !model_no_frame_r;
   assign model_offer = model_entry ? model_now + 64'd1 : model_offer_r;
 
+  always_ff @(posedge i_clk) model_last_now_r <= i_now;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       model_epoch_r      <= '0;
@@ -393,7 +400,7 @@ module fth_rm_drain
       model_pending_r    <= 1'b0;
       model_in_status_r  <= 1'b0;
     end else begin
-      if (i_now == '1) model_epoch_r <= model_epoch_r + 32'd1;
+      model_epoch_r     <= model_now[63:32];
       model_in_status_r <= (state_r == D_STATUS);
       if (o_job_pop) begin
         model_accept_r   <= i_job.frame.accept_cycle;

@@ -19,17 +19,20 @@ RM_VFLAGS := --binary --timing --assert -O1 -j 2 --output-groups 0 --timescale 1
 
 build-rm: $(RM_BUILD)/Vtb_rm
 
+# Each seed runs the main list, then the i_now wrap and long idle cases alone
 test-rm: $(RM_BUILD)/Vtb_rm
 	for seed in $(RM_SEEDS); do \
 	  $(RM_BUILD)/Vtb_rm +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    +vectors_dir=dv/tests/cases || exit 1; \
+	  $(RM_BUILD)/Vtb_rm +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +vectors_dir=dv/tests/cases +time_only || exit 1; \
 	done
 
 test-rm_time: $(RM_BUILD)/Vtb_rm
-	fail=0; for seed in $(RM_SEEDS); do \
+	for seed in $(RM_SEEDS); do \
 	  $(RM_BUILD)/Vtb_rm +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +vectors_dir=dv/tests/cases +time_only || fail=1; \
-	done; exit $$fail
+	    +vectors_dir=dv/tests/cases +time_only || exit 1; \
+	done
 
 $(RM_BUILD)/Vtb_rm: $(RM_DEPS)
 	@mkdir -p $(RM_BUILD)
