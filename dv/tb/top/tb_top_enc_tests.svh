@@ -40,6 +40,7 @@ class fth_top_enc_tests;
       "enc_status_wait": t_status_wait();
       "enc_disable": t_disable();
       "enc_sweep": t_sweep();
+      "enc_abort_wait": t_abort_wait();
       default: found = 1'b0;
     endcase
     if (!found) return;
@@ -994,4 +995,6 @@ class fth_top_enc_tests;
         "tb_top: enc_sweep: %0d random legal jobs, %0d frames compared with the model (%0d bits), %0d failures",
         sweep_jobs, enc.frames_compared, enc.bits_compared, enc.failures);
   endtask
+
+  `include "tb_top_enc_settle_tests.svh"
 endclass

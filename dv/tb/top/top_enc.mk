@@ -1,5 +1,5 @@
 # ENCODE PATH AT THE TOP LEVEL
-TOP_ENC_TESTS := enc_selfcheck,enc_vectors,enc_illegal,enc_axi_err,enc_abort,enc_with_search,enc_throughput,enc_ring_full,enc_status_wait,enc_disable
+TOP_ENC_TESTS := enc_selfcheck,enc_vectors,enc_illegal,enc_axi_err,enc_abort,enc_with_search,enc_throughput,enc_ring_full,enc_status_wait,enc_disable,enc_abort_wait
 TESTS += top_enc
 
 .PHONY: test-top_enc enc-sweep
