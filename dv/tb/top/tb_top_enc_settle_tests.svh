@@ -13,6 +13,8 @@
   localparam int WAIT_BEFORE_ABORT = 3000;
   localparam int WAIT_AFTER_ABORT = 4000;
   localparam int WAIT_AFTER_ERROR = 6000;
+  localparam int QUEUED_JOBS = 16;
+  localparam int QUEUED_ILLEGAL = 5;
   localparam int READ_AHEAD = 2;  // descriptors read ahead of the encoder
   localparam int ERROR_LIMIT = 2000;  // error to status posting with nothing to wait for
   localparam int ERROR_ATTEMPTS = 8;
@@ -196,8 +198,8 @@
     jobs = '{first, waiting};
     statuses = enc.statuses_seen;
 
-    // Three illegal and five legal jobs in random order
-    kinds = '{1, 1, 1, 0, 0, 0, 0, 0};
+    // Illegal and legal jobs in random order, more than the block takes in
+    for (int i = 0; i < QUEUED_JOBS; i++) kinds.push_back(i < QUEUED_ILLEGAL);
     rng.shuffle(kinds);
     foreach (kinds[i]) begin
       fth_enc_job job;
@@ -392,7 +394,7 @@
 
   task t_abort_wait();
     enc.esr_log = 1;
-    enc.edr_log = 4;
+    enc.edr_log = 5;
     env.cb.ready_percent = rng.range(40, 100);
     begin_test();
     wait_scrub();
