@@ -2543,7 +2543,8 @@ Ports
 port                                     dir   meaning
 =======================================  ====  ===============================
 i_now                                    in    cycle counter, copied to
-                                               ``accept_cycle``
+                                               ``accept_cycle`` and
+                                               ``ready_cycle``
 i_enc_abort                              in    ENC_ABORT pulse
 i_ejob_valid, o_ejob_ready, i_ejob       both  ``fth_enc_job_t`` from fth_dma
 i_epay_valid, o_epay_ready, i_epay       both  ``fth_pay_beat_t``, a_0 in bit
@@ -2761,6 +2762,7 @@ module            role
 fth_rm            header queue, job start, bank claims, error pulses
 fth_rm_pkg        lane count, buffer geometry, job and group records
 fth_rm_fifo       flop FIFO of job records with an abort mark on every entry
+                  and, where asked, the cycle each entry was first marked
 fth_rm_prep       triangle side T and the cut cells of the next job
 fth_rm_cw_store   two codeword banks in flops with a parity bit per beat
 fth_rm_walk       interleaver walk and the 32 lane indices of each group
@@ -2818,12 +2820,20 @@ The drain holds one finished status in a register for fth_dma, and the next
 job can reach D_STATUS while that status still waits for ring space. The
 cycle count is therefore not taken from the load into that register. A job
 with a frame is offered one cycle after it enters D_STATUS. A job without a
-frame is offered two cycles after the later of the previous offer and the
-first cycle its header showed at the drain, which is what the unwaited path
-gives. Both cycles are kept as stamps and compared by their difference, so a
-wrap of ``i_now`` does no harm. Note that a job queued in the output job FIFO
-behind a held job without a frame shows its header late, and that delay is
-counted.
+frame is offered two cycles after the later of the previous offer and its
+settle stamp, and that offer can lie well before its status shows.
+
+The settle stamp travels with the job, because a job can wait behind a held
+status anywhere from fth_enc's job table to the drain. fth_enc writes
+``ready_cycle`` at acceptance, at the last dropped payload beat, when the
+transform or the mask drop ends, and at the ENC_ABORT pulse for a job that
+the abort ends. For a JOB_OK header fth_rm replaces it with the cycle the job
+was first marked by an abort. The header queue and the output job queue keep
+that cycle per entry, and the prep register keeps it in the header's own
+field. A job ended in the drain before its first beat takes the cycle of
+that end. Stamps are compared by their difference, which holds across a wrap
+of ``i_now``. A previous offer that grows 2^30 cycles old with no job queued
+is marked old, so the next stamp wins.
 
 The next walk may start in the cycle that issues the last group of the
 previous one, except for a frame of one group (E of 32 or less), which waits
@@ -2900,16 +2910,18 @@ does. The sink takes beats under random TREADY and checks every beat
 against the model's transmitted bits, TLAST, TUSER and stability under
 backpressure. Every status is checked for code, ring index, TAG and order.
 
-The cycle count must end at the offer. That is the show cycle at a free
-port, unless a job without a frame follows a status that left the port after
-its offer, and the last beat plus the offer latency measured at free ports
-(2 cycles) for a whole frame behind another status. Every other count must
-lie between the previous offer and the show cycle, and a failed header taken
-before a whole frame is offered must follow the status ahead by that latency.
-The limit above is the one exception. ``make test-rm`` counts and prints the
-late offers of a failed header behind another that showed after its offer,
-and ``make test-rm_chain`` runs only the ``held_chain`` case and fails on
-them.
+The stand-in gives every header a ``ready_cycle`` as fth_enc would: the
+acceptance for a failed read, the pulse or a later cycle for a job that it
+aborts, and for other failed headers a cycle anywhere from acceptance to the
+header's offer, often far back. JOB_OK headers carry a random value. The
+count of a whole frame must end the offer latency measured at free ports (2
+cycles) after its last beat. The count of a failed header, and of a JOB_OK
+job aborted before its first beat, must end exactly two cycles after the
+later of the previous offer and its settle cycle, and the status must not
+show before that. A buffer error before the first beat settles at a cycle
+that the ports do not show, so its count and that of a cut frame are only
+bounded. Each seed also runs ``+time_only``, which steps ``i_now`` over idle
+stretches of up to 2^31 cycles and across its wrap.
 
 ============  ==============================================================
 test          content
@@ -2923,12 +2935,17 @@ failed_hdrs   JOB_ILLEGAL, JOB_AXI_ERROR, JOB_MEM_ERROR, JOB_ABORTED headers
 random        300 random legal jobs, random stalls
 held_status   status READY held low while two frames and one or two failed
               headers queue, eight rounds
-held_chain    as held_status with two or three failed headers, four rounds,
-              in ``make test-rm_chain`` only
+held_chain    as held_status with two or three failed headers, four rounds
+abort_wait    a pulse while the first status waits for READY, with jobs
+              with and without a frame queued in the unit and upstream,
+              eight rounds, some with the pulse in a header's take cycle
 abort         before the first beat, in mid-frame, after the last beat and
               300 jobs under random pulses
 flips         codeword parity error, single and double frame buffer flips
 reset         reset in mid-frame with a header waiting through it
+time          ``+time_only``: a wrap of ``i_now`` under a run of jobs, and
+              idle stretches with the unit empty, with a header held
+              upstream and with a status held for READY
 ============  ==============================================================
 
 Measured with TREADY high and no source gaps:
@@ -4110,7 +4127,8 @@ fth_llr_ingest  5,670   769.4      43.3 %  0       +0.066 ns  +0.031 ns  +0.689 
 fth_enc_crc     5,601   713.2      41.0 %  0       +1.375 ns  +0.043 ns  +1.640 ns  +0.024 ns  0    11 min
 fth_pe_restart  2,232   285.4      51.0 %  0       +1.034 ns  +0.040 ns  +1.154 ns  +0.013 ns  0    5 min
 fth_ras         5,595   716.9      40.8 %  0       +1.089 ns  +0.041 ns  +1.551 ns  +0.012 ns  0    6 min
-fth_rm_drain    2,732   339.0      46.3 %  0       +0.932 ns  +0.030 ns  +1.127 ns  +0.016 ns  0    3 min
+fth_rm_drain    3,134   372.0      46.0 %  0       +0.547 ns  +0.048 ns  +1.097 ns  +0.017 ns  0    4 min
+fth_rm_queue    3,090   427.8      42.6 %  0       +1.160 ns  +0.036 ns  +1.553 ns  +0.019 ns  0    5 min
 fth_pe_prog     8,529   1,071.4    40.9 %  0       +0.623 ns  +0.046 ns  +1.127 ns  +0.008 ns  0    13 min
 fth_path        29,869  3,602.0    42.1 %  0       +0.716 ns  +0.057 ns  +1.071 ns  +0.046 ns  0    39 min
 fth_pe_bits     10,249  7,368.5    41.1 %  4       +0.610 ns  +0.073 ns  +1.489 ns  +0.032 ns  0    14 min
@@ -4130,7 +4148,8 @@ fth_enc_crc     a shift register to the aligned payload at  ``i_shift`` into ``s
 fth_pe_restart  ``i_restart_valid`` to ``o_res_valid``      ``i_busy`` into the owed-result register
 fth_ras         ``i_wdog_scale`` to the watchdog limit      ``i_frame_busy`` into an elapsed-cycle
                 registers                                   register
-fth_rm_drain    ``i_cb_tready`` to ``o_word_pop``           ``i_now`` into the header cycle register
+fth_rm_drain    ``i_job`` to ``offer_r``                    ``i_cb_tready`` into ``tvalid_r``
+fth_rm_queue    a stored entry to ``o_data``                ``i_rst_n`` into ``count_r``
 fth_pe_prog     the head pointer of the program word queue  ``i_start`` into the streaming flag
                 to ``o_crc_valid`` at WC, ``i_rst_n`` to
                 ``o_word_ready`` at BC
@@ -4191,6 +4210,7 @@ The runs of ``fth_pe_wide_mem``, ``fth_pe_psum_s8``, ``fth_pe_psum_s7``,
 ``fth_crc_proof``, ``fth_pe_frame_proof``, ``fth_pe_core_proof``,
 ``fth_llr_load_window4``, ``fth_pe_decide``, ``fth_pe_array``,
 ``fth_enc_xform``, of the submodules of fth_frz and fth_srch, and of the
-submodules of fth_rm other than ``fth_rm_drain`` have not been started. A
+submodules of fth_rm other than ``fth_rm_drain`` and its output job queue
+(``fth_rm_queue``) have not been started. A
 run of 25,000 to 30,000 cells needs 9 to 10 GB in detailed routing, and only
 one such run fits beside other work on this machine.

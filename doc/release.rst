@@ -178,7 +178,6 @@ interface limitations for software              neither while software keeps
                                                 the stated rules
 CI run time on two cores                        neither
 rate matcher below E = 128                      neither
-encode status count behind two failed headers   neither, the count only
 coverage points missed                          neither
 limits of the job-accounting proofs             neither
 search-side checks bounded                      neither
@@ -351,14 +350,6 @@ because its lane group spans at most two short columns of the interleaver
 triangle. This follows from the design and is not measured, because ``make
 test-rm`` measures the rate from E = 128 up. The 159 vectors below E = 128
 are bit-exact in enc_vectors of ``make test-top_enc``.
-
-The status cycle count of an encode job without a frame can include a wait
-for status ring space, which the specification excludes (Fathom-SCL
-interface specification, "Encode jobs"). This happens when the job is queued
-in the rate matcher behind another job without a frame whose status waited,
-and the count is then too high by up to that wait. ``make test-rm_chain``
-fails on it (the ``held_chain`` case), and ``make test-rm`` counts such
-cases without failing.
 
 None of these changes a result.
 

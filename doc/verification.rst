@@ -570,6 +570,34 @@ were run with ``make test-top_enc TOP_SEED=<n>``.
        the time from its doorbell to the last beat of the job before it by
        at most 4 cycles.
      - passes, seeds 1 to 3
+   * - ``enc_status_chain``
+     - ESR_SIZE 1 and eight jobs rung two cycles apart with TREADY high:
+       jobs 0 and 1 of A = 100 and E = 1,000, jobs 2 to 7 of A = 100 and
+       E = 60 (JOB_ILLEGAL). ESR_CONS is held at 0 for 8,000 cycles. A
+       second pass gives a random set of jobs 2 to 7, at least one of jobs
+       4 to 7 among them, a failed payload read instead. Each job without a
+       frame may count no more than the time from its doorbell to job 1's
+       last beat, plus two cycles for each job without a frame ahead of it,
+       plus 4 cycles. A failed read is settled at acceptance, and jobs are
+       accepted in order, so it may count at most two cycles more than the
+       job before it.
+     - passes, seeds 1 to 3, four engines and one
+   * - ``enc_abort_wait``
+     - With ESR_SIZE 1 and job 1's status waiting for ring space, 16 jobs,
+       5 illegal and 11 legal in random order, queue behind it, and
+       ENC_ABORT is written 3,000 cycles later. The ring is released 4,000
+       cycles after the abort. Codes follow the abort rules, and a job may
+       run after the abort only if it is one of the two descriptors read
+       ahead. A job without a frame may count no more than the later of the
+       abort write and the bound of the job before it, plus 4 cycles, from
+       its doorbell. Two more passes flip a payload word twice through the
+       backdoor, on a job right behind the waiting status and on one behind
+       a failed payload read. The flipped job must give JOB_MEM_ERROR with
+       no frame, and its count may exceed the time from its doorbell to the
+       first sign of the error at the ports (the CNT_ECC_UNCORR read, or the
+       error beat of the failed read) by at most the 2,000-cycle posting
+       limit. The ring is held 6,000 cycles after the error.
+     - passes, seeds 1 to 3
    * - ``enc_disable``
      - ENC_EN is cleared while a long frame streams under TREADY stalls with
        four to nine jobs queued behind it. Two more doorbells are rung while
@@ -1736,8 +1764,8 @@ points and of its branch points after exclusions, with every cover point of
 the test plan reached. ``make coverage`` fails when a test of the CI list
 fails, when a run leaves no data, when either figure is below 90 % or when a
 cover point is not reached. The known failures of the Makefile
-(``KNOWN_FAIL``, ``rm_chain`` today) run after the others and are reported,
-but they do not fail the run. A run that fails stops in ``$fatal`` before it
+(``KNOWN_FAIL``, empty today) run after the others and are reported, but
+they do not fail the run. A run that fails stops in ``$fatal`` before it
 writes its data, and its empty data file is then deleted, so a failing group
 adds no points.
 

@@ -174,6 +174,3 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
   setup by 0.021 ns, PE regrouping is not built, the rate matcher is slower
   below E = 128, 12 branch points are missed, some proofs are bounded, two
   mutants are waived, and the false-alarm rate has little margin.
-- The status cycle count of an encode job without a frame, queued behind
-  another one whose status waited, includes part of that wait
-  (`make test-rm_chain`, a known failure). The count only, no fault or hang.
