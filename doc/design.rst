@@ -2832,8 +2832,11 @@ was first marked by an abort. The header queue and the output job queue keep
 that cycle per entry, and the prep register keeps it in the header's own
 field. A job ended in the drain before its first beat takes the cycle of
 that end. Stamps are compared by their difference, which holds across a wrap
-of ``i_now``. A previous offer that grows 2^30 cycles old with no job queued
-is marked old, so the next stamp wins.
+of ``i_now`` while the two are less than 2^31 cycles apart. A previous offer
+that grows 2^30 cycles old with no job queued is marked old, so the next
+stamp wins. A status that waits 2^31 cycles or more for ring space with a job
+queued behind it can still turn the compare, which the specification's limit
+on the time from acceptance to the status write excludes.
 
 The next walk may start in the cycle that issues the last group of the
 previous one, except for a frame of one group (E of 32 or less), which waits

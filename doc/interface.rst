@@ -688,14 +688,19 @@ the current frame's output. A job's status is offered for posting after its
 last beat is accepted. A job without a frame is offered two cycles after the
 later of the offer of the status of the job before it and the cycle in which
 its outcome was settled. That cycle is its acceptance for a failed read, the
-end of its dropped payload for an illegal descriptor, the cycle the encoder
-finishes with it for a memory error found there, the cycle ENC_ABORT takes
-effect for an abort (or the cycle the encoder finishes with the job, if that
-is later), and the rate matcher's read of its first word for an error in the
-rate matcher's buffer. The status cycle count ends in the cycle of the offer,
-so a wait for status ring space after the offer, its own or that of an
-earlier status, is not counted. A job whose frame is held back until an
-earlier status finds space counts that time.
+end of its dropped payload for an illegal descriptor, the end of the
+encoder's work on it for a memory error found there, the cycle ENC_ABORT
+takes effect for an abort (or the end of the encoder's work on the job, if
+that is later), and, for an error in the rate matcher's buffer before the
+first beat, the cycle before that beat would have been offered. The
+encoder's work on a job ends when its transform is done, or for a job that
+is not encoded, when its frozen mask has been dropped. The transfer of the
+codeword to the rate matcher is not part of it. The status cycle count ends
+in the cycle of the offer, so a wait for status ring space after the offer,
+its own or that of an earlier status, is not counted. A job whose frame is
+held back until an earlier status finds space counts that time. Cycle stamps
+are 32 bits wide, so these rules hold only while every encode status is
+written within 2^31 cycles (about 5.6 s) of its job's acceptance.
 
 The job's code is decided by the first of these that applies:
 

@@ -356,7 +356,7 @@ None of these changes a result.
 Interface limitations
 ~~~~~~~~~~~~~~~~~~~~~
 
-Four behaviours of the block are limitations for software in this release,
+Five behaviours of the block are limitations for software in this release,
 each with the rule that avoids it in the interface specification.
 
 - Setting SRCH_EN from 0 while a batch is in the block restarts ingest and
@@ -371,6 +371,11 @@ each with the rule that avoids it in the interface specification.
   so software must treat both as not written ("Error log entry").
 - ENC_IDLE can read 1 while an encode payload read or status write is in
   flight (Fathom-SCL interface specification, "Registers").
+- The encode status cycle count is taken from 32-bit cycle stamps, so it can
+  be wrong once a status has waited 2^31 cycles (about 5.6 s) or more for
+  ring space with jobs queued behind it. Software must consume encode
+  statuses well within that time (Fathom-SCL interface specification,
+  "Encode jobs"). Codes, order and frames are not affected.
 
 A block used within these rules neither corrupts a result nor hangs.
 

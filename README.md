@@ -164,10 +164,11 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
   a miss after one attempt. Every load is held to the 61-cycle budget in
   every simulation, and the worst found is 43 cycles (`make test-llr`). A
   late result at worst.
-- The interface has four limitations for software: a restart of search
-  ingest, a dropped AXI log entry, the log entry of a failed summary write
-  and ENC_IDLE during AXI traffic (Fathom-SCL interface specification). No
-  fault or hang if software keeps to its rules.
+- The interface has five limitations for software: a restart of search
+  ingest, a dropped AXI log entry, the log entry of a failed summary write,
+  ENC_IDLE during AXI traffic and the encode status count after a ring wait
+  of 2^31 cycles (Fathom-SCL interface specification). No fault or hang if
+  software keeps to its rules.
 - A CI run on two cores is not shown to stay well inside 120 minutes (18
   minutes on eight cores in the last run, not measured on two). CI only.
 - Smaller gaps, none a fault or hang: the fth_llr load ports alone miss
