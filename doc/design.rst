@@ -3520,21 +3520,19 @@ fth_path    29,047     3,496         0       0.729 ns  0        not       1 min 
                                                                 recorded
 fth_crc     79,527     9,221         0       0.750 ns  0        not       4 min 22 s  ``make synth DESIGN=fth_crc``
                                                                 recorded
-fth_enc     58,191     7,634         0       1.086 ns  0        not       2 min 9 s   ``make synth DESIGN=fth_enc``
-                                                                recorded
-fth_rm      98,375     12,304        1       1.065 ns  0        not       2 min 52 s  ``make synth DESIGN=fth_rm``
-                       (10,748 in                               recorded
+fth_enc     60,170     7,869         0       1.140 ns  0        0         2 min 30 s  ``make synth DESIGN=fth_enc``
+fth_rm      100,790    12,670        1       0.749 ns  0        0         3 min 19 s  ``make synth DESIGN=fth_rm``
+                       (11,113 in
                        cells)
-fth_ras     5,562      701           0       1.240 ns  0        not       22 s        ``make synth DESIGN=fth_ras``
-                                                                recorded
-fth_pe      762,611    128,777       24      0.158 ns  0        494       91 min 1 s  ``make synth DESIGN=fth_pe``
-                       (91,431 in
+fth_ras     5,620      709           0       1.202 ns  0        0         27 s        ``make synth DESIGN=fth_ras``
+fth_pe      758,189    128,398       24      0.095 ns  0        487       28 min      ``make synth DESIGN=fth_pe``
+                       (91,052 in                                         19 s
                        cells)
 fth_pbch    12,875     2,658         12      1.014 ns  0        0         1 min 28 s  ``make synth DESIGN=fth_pbch``
                        (1,841 in
                        cells)
-fth_top     3,579,566  642,556       120     0.158 ns  0        1,976     75 min      ``make synth DESIGN="fth_pe fth_top"``
-                       (433,072 in                                        41 s
+fth_top     3,565,489  641,529       120     0.095 ns  0        1,988     29 min 7 s  ``make synth DESIGN="fth_pe fth_top"``
+                       (432,045 in
                        cells)
 fth_top_e1  1,196,390  245,215       48      0.414 ns  0        0         about       ``make synth DESIGN=fth_top_e1
                        (147,770 in                                        55 min      SYNTH_TIMING=0``, then its timing
@@ -3551,14 +3549,14 @@ fth_dma     ``i_esr[9]`` to ``o_sstat_ready`` (12)
 fth_srch    ``i_scand[12]`` to ``u_accept.hyp_count_r[8]`` (23)
 fth_path    ``i_node_frame`` to ``o_node_ready`` (12)
 fth_crc     ``i_node_frame`` to ``o_node_ready`` (13)
-fth_enc     ``i_ejob[80]`` to ``slot_busy_r[0]`` (20)
-fth_rm      ``i_now[5]`` to ``u_drain.o_estat[95]`` (19)
-fth_ras     ``i_wdog_scale[5]`` to ``limit_r[172]`` (17)
-fth_pe      ``u_path/anc_r[28]`` to ``g_frame[0].u_frame.u_ptr/count_r[181]``
+fth_enc     ``i_ejob[77]`` to ``slot_busy_r[1]`` (20)
+fth_rm      ``i_now[9]`` to ``u_drain.offer_r[31]`` (22)
+fth_ras     ``i_wdog_scale[1]`` to ``limit_r[172]`` (17)
+fth_pe      ``u_path/anc_r[4]`` to ``g_frame[0].u_frame.u_ptr/count_r[181]``
             (38)
 fth_pbch    a store macro read of ``u_store.g_slot[2]`` to
             ``o_ecc_uncorr_inc[1]`` (16)
-fth_top     the engine's own, ``u_path/anc_r[28]`` of ``g_engine[0].u_pe`` to
+fth_top     the engine's own, ``u_path/anc_r[4]`` of ``g_engine[0].u_pe`` to
             ``count_r[181]`` of its frame 0 ``u_ptr`` (38)
 fth_top_e1  the engine's own, from the chunk select of fth_pe_core to an LLR
             flop
@@ -3566,14 +3564,14 @@ fth_top_e1  the engine's own, from the chunk select of fth_pe_core to an LLR
 
 The rows were measured on these RTL versions:
 
-- fth_frz, fth_dma, fth_srch, fth_path, fth_crc, fth_enc, fth_rm and fth_ras
-  on one snapshot, by two runs of ``make synth`` side by side with three
-  cores each, one of them the fth_pe and fth_top run below. Since then
+- fth_frz, fth_dma, fth_srch, fth_path and fth_crc on one snapshot, by two
+  runs of ``make synth`` side by side with three cores each. Since then
   fth_frz_walk resets its stack depth, fth_dma resets WLAST, fth_srch_rec has
   a result register per engine, fth_path gives the older frame its split
-  steps first, fth_enc_xform clears its row banks at reset, fth_rm resets
-  TLAST, and NUM_ENGINES has become a parameter of fth_top. fth_crc is
+  steps first and NUM_ENGINES has become a parameter of fth_top. fth_crc is
   unchanged.
+- fth_enc, fth_rm and fth_ras on the current RTL. The worst path of fth_rm
+  now ends at the drain's offer register, whose settle compare it adds.
 - fth_llr on the current RTL, with the latest-first load order (see
   "fth_llr", "Synthesis"). Its load ports alone (``make synth
   DESIGN=fth_llr_load``, 60,791 cells) fail setup by 0.021 ns on 120
@@ -3582,30 +3580,28 @@ The rows were measured on these RTL versions:
 - fth_csr with PRDATA and PSLVERR on flops. Its worst path is an
   ERRLOG_POP write, which frees a log slot in the same cycle and so reaches
   the grant of the error ports.
-- fth_pe on the RTL before the watchdog and encode status mends, with the entries of fth_crc_buf
-  cleared at reset and the CRC lanes of fth_pe_prog gated by the live head
-  word. Of its 494 endpoints under 0.3 ns, 369 are the slot reference
-  counts ``count_r`` of fth_pe_ptr, 93 stage LLR chunk flops of
-  fth_pe_llr_mem and 32 the write data of the bit-memory macros, and 401 of
-  them start at ``u_path/anc_r``, the ancestor register of fth_path. The
-  engine before those two changes gave 763,818 cells,
-  0.150 ns and 504 endpoints under 0.3 ns on the same path group, so the
-  changes cost no timing.
+- fth_pe on the current RTL. Of its 487 endpoints under 0.3 ns, 415 are the
+  slot reference counts ``count_r`` of fth_pe_ptr, 36 stage LLR chunk flops
+  of fth_pe_llr_mem and 36 the write data of the bit-memory macros, and 451
+  of them start at ``u_path/anc_r``, the ancestor register of fth_path. The
+  engine before the watchdog mend of fth_pe_restart gave 762,611 cells,
+  0.158 ns and 494 endpoints under 0.3 ns on the same path group.
 - fth_pbch on the current RTL. It is a unit of PBCH combining that fth_top
   does not instantiate, synthesized alone and not laid out yet.
-- fth_top on the RTL before the watchdog and encode status mends with four engines, joined with the fth_pe
-  netlist of the row above. The row counts the joined netlist, four engines
-  included. Every one of its 1,976 endpoints under 0.3 ns lies inside an
-  engine, the 494 of the fth_pe row in each of the four. The run time
-  covers the shell synthesis beside the fth_pe run, the join and the timing
-  step, and includes about 11 minutes in which the run was held before its
-  join to leave memory to another job.
+- fth_top on the current RTL with four engines, joined with the fth_pe
+  netlist of the row above (``make synth DESIGN="fth_pe fth_top"``, 57 min
+  26 s for both on a lightly loaded machine, 13.2 GB at its peak). The row
+  counts the joined netlist, four engines included. Of its 1,988 endpoints
+  under 0.3 ns, 1,948 lie inside the engines, the 487 of the fth_pe row in
+  each of the four, and 40 are the read address and valid flops of the
+  fth_llr load ports, at +0.296 ns from ``u_llr.u_load.head_r``.
 - fth_top_e1 on the RTL with timing register H and the registered APB read,
   before the entry reset of the engine's queues. The shell synthesis took
   51 min 36 s beside the engine run, and the timing step, run on its own
-  with the target's script, about 3 minutes. The netlist of the RTL before the watchdog and encode status mends
+  with the target's script, about 3 minutes. The netlist of the current RTL
   for the gate-level tests was made without the timing step (``make synth
-  DESIGN=fth_top_e1 SYNTH_TIMING=0``, 55 min 53 s), so it gives no figures.
+  DESIGN=fth_top_e1 SYNTH_TIMING=0``, 21 min 36 s beside the fth_top run),
+  so it gives no figures.
 
 
 The flow lists only the worst path of each endpoint, so an engine endpoint

@@ -95,12 +95,10 @@ make target                    CI     last result
                                       the take proof shows equivalent
 ``make synth``                 no     every unit met 384 MHz at WC before
                                       placement, fth_top with four engines
-                                      included (+0.158 ns, 3,579,566 cells),
-                                      on the RTL before the watchdog and
-                                      encode status mends. fth_ras and fth_rm
-                                      again on the current RTL
-``make pnr``                   no     thirteen runs pass under the current port
-                                      constraints, the others have not
+                                      on the current RTL included
+                                      (+0.095 ns, 3,565,489 cells)
+``make pnr``                   no     fourteen runs pass under the current
+                                      port constraints, the others have not
                                       finished (see Known issues)
 ``make netlist-reset``         no     passed on the latest ``fth_top_e1``
                                       netlist, of the RTL before the watchdog
@@ -133,19 +131,20 @@ changes and tests of its last round.
 ==============================  ============================================
 make target                     result
 ==============================  ============================================
-``make test-top_ras``           14 passed in the plain build, ras_wdog_result
-                                on seeds 1 and 2 (155,501 cycles on seed 1)
-``make test-top_enc``           enc_status_wait passed on seeds 1 to 3
-``make test-top_reset``         reset_one_edge passed on seeds 1 and 2
-``make test-ras``               passed on seeds 1 to 3, 345 to 381 restarts
-``make test-rm``                passed on seeds 1 and 2, 4 late offers of the
-                                known limit counted on each
-``make test-rm_chain``          fails, 4 of 1,040 checks on seed 1, the known
-                                issue of the encode status count
-``make synth``                  fth_ras +1.202 ns, 5,620 cells, fth_rm
-                                +1.103 ns, 98,545 cells, both at WC
-``make pnr``                    thirteen runs pass (Fathom-SCL design notes,
-                                "Results" under "Layout")
+``make test-rm``                passed on seeds 1 and 2, held_chain,
+                                abort_wait and the ``+time_only`` wrap and
+                                idle cases included
+``make test-top_enc``           12 passed on seed 1, enc_status_chain and
+                                enc_abort_wait on seeds 1 to 3,
+                                enc_status_chain also with one engine
+``make test-enc``               passed on seeds 1 and 2
+``make synth``                  fth_enc +1.140 ns, fth_rm +0.749 ns, fth_ras
+                                +1.202 ns, fth_pe +0.095 ns and fth_top
+                                with four engines +0.095 ns, all at WC, and
+                                the ``fth_top_e1`` netlist
+``make pnr``                    fth_rm_drain and fth_rm_queue pass
+                                (Fathom-SCL design notes, "Results" under
+                                "Layout")
 ==============================  ============================================
 
 The figures of each run are in the README ("Measured results") and in the
@@ -166,7 +165,6 @@ gate-level replay fails                         not known
 codeword stores of fth_enc and fth_rm           corruption under a flop upset,
                                                 no design fault
 engine timing margin before placement           neither
-fth_top synthesized before the last mends       neither
 layout unfinished                               neither
 logic without a layout run at its shipped size  neither
 fth_llr load ports in a run of their own        neither
@@ -253,15 +251,14 @@ Engine timing margin
 ~~~~~~~~~~~~~~~~~~~~
 
 fth_top with four engines met 384 MHz at WC before placement with
-+0.158 ns and no failing endpoint (``make synth DESIGN="fth_pe fth_top"``,
-3,579,566 cells, 120 macros), on the RTL before the watchdog and encode
-status mends. The mends add a frame compare and a gate to the result port
-of fth_pe_restart and change fth_ras and fth_rm_drain, whose layout runs
-pass on the current RTL, and the four-engine synthesis has not been run
-again on it. Its 1,976 endpoints under 0.3 ns all lie
-inside the engines, 494 in each. Most end at the slot reference counts of
-fth_pe_ptr and start at the ancestor register of fth_path, and the rest end
-at stage LLR chunk flops and at the write data of the bit-memory macros.
++0.095 ns and no failing endpoint (``make synth DESIGN="fth_pe fth_top"``,
+3,565,489 cells, 120 macros), on the current RTL. Of its 1,988 endpoints
+under 0.3 ns, 1,948 lie inside the engines, 487 in each. Most end at the
+slot reference counts of fth_pe_ptr and start at the ancestor register of
+fth_path, and the rest end at stage LLR chunk flops and at the write data
+of the bit-memory macros. The other 40 are read address and valid flops of
+the fth_llr load ports, at +0.296 ns. The engine's margin was +0.158 ns
+before the watchdog mend of fth_pe_restart, on the same path group.
 Placement adds wire delay and buffers, so these paths may need work in a
 full-chip layout. The engine's own layout runs cover its parts only
 (see Layout). This is a margin in timing sign-off, not a data fault.
@@ -269,7 +266,7 @@ full-chip layout. The engine's own layout runs cover its parts only
 Layout
 ~~~~~~
 
-Layout (``make pnr``) is unfinished. Thirteen runs pass under the
+Layout (``make pnr``) is unfinished. Fourteen runs pass under the
 constraints of this release, whose minimum output delay of -0.05 of the
 period makes each run hold its outputs for the 130 ps that its neighbours'
 inputs assume (Fathom-SCL design notes, "Port budget" and "Results" under
@@ -284,8 +281,8 @@ list both as misses. fth_dma and fth_pe_ptr have had one start each and did
 not finish. The runs of fth_pe_wide_mem, the partial-sum stages 7 and 8,
 fth_crc_proof, the proof-size frame and core, the fth_llr load ports, the
 engine's decide and array modules and the submodules of fth_frz, fth_srch,
-fth_rm and fth_enc but the rate matcher's drain and the CRC attach have
-never finished. A run of 25,000 to 30,000 cells needs 9 to 10 GB in detailed
+fth_rm and fth_enc but the rate matcher's drain and output job queue and
+the CRC attach have never finished. A run of 25,000 to 30,000 cells needs 9 to 10 GB in detailed
 routing, and only one such run fits beside other work here. The new unit
 fth_pbch (12,875 cells before placement) has no layout run either.
 

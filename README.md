@@ -114,7 +114,7 @@ seed 1.
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
 The synthesis figures of every unit are in the Fathom-SCL design notes
-("Synthesis"). Thirteen layout runs pass under the constraints of this
+("Synthesis"). Fourteen layout runs pass under the constraints of this
 release, each with every net routed, no router DRC violation and positive
 setup and hold slack at WC and BC (`make pnr DESIGN=<run>`). Every run
 checks that its outputs hold for the 0.05 of the period that its neighbours'
@@ -153,11 +153,10 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
   beat, so a flop upset after the check can send wrong coded bits with no
   error reported. A data fault under an upset, with no design fault known.
 - fth_top with four engines met 384 MHz before placement with only
-  +0.158 ns, and 1,976 endpoints inside the engines had less than 0.3 ns
-  (`make synth DESIGN="fth_pe fth_top"`), on the RTL before the watchdog and
-  encode status mends of fth_pe_restart, fth_ras and fth_rm_drain. It has
-  not been run on the current RTL. A timing margin, neither fault nor hang.
-- Layout is unfinished (`make pnr`). Thirteen runs pass, the leaf sort and
+  +0.095 ns, and 1,988 endpoints had less than 0.3 ns, 1,948 of them inside
+  the engines (`make synth DESIGN="fth_pe fth_top"`, on the current RTL). A
+  timing margin, neither fault nor hang.
+- Layout is unfinished (`make pnr`). Fourteen runs pass, the leaf sort and
   fth_crc_buf are misses after two attempts each, and some logic has no
   finished run at its shipped size. Neither fault nor hang.
 - No load time bound of fth_llr is derived from its latest-first read order,
