@@ -380,7 +380,7 @@ CI run time
 ~~~~~~~~~~~
 
 A CI run (``.ci/run``) is not shown to stay well inside 120 minutes on a
-two-core machine. The last run passed in 18 minutes (1,052 seconds for
+two-core machine. The last run passed in 19 minutes (1,152 seconds for
 ``make ci``) on eight cores. No run on two cores has been made, and earlier
 runs used 158 to 244 minutes of processor time, which would be 79 to 122
 minutes on two fully used cores, worked out and not measured (Fathom-SCL

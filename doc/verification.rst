@@ -1940,8 +1940,8 @@ exclusions was:
 ===================  ==========================
 measure              result
 ===================  ==========================
-line points hit      1,190 of 1,190 (100.0 %)
-branch points hit    2,024 of 2,036 (99.4 %)
+line points hit      1,195 of 1,195 (100.0 %)
+branch points hit    2,038 of 2,050 (99.4 %)
 cover points         10 of 10 reached
 ===================  ==========================
 
@@ -2193,13 +2193,13 @@ group. The formal part failed: the encoder's header task was stopped at its
 of proofs at once beside the builds. ``make ci`` now runs the proofs one
 task at a time and gives each task 900 seconds (``make formal`` keeps 300).
 
-The latest whole run, on the release RTL with the watchdog and encode status
-mends and their tests, passed in a fresh clone with an empty HOME on the
-eight-core machine with nothing else running, in 1,052 seconds (18 minutes)
-for ``make ci``. lint took 430 seconds, elab 494, the tests with coverage
-879 (26 passed, 0 failed, the known failure ``rm_chain`` failing as listed,
-100.0 % of lines, 99.4 % of branches, 10 of 10 cover points), formal 331 and
-the mutants 1,052 (31 killed, M30 proved equivalent, M02 and M24 waived).
+The latest whole run, on the release RTL with the settle stamps of the
+encode status count and their tests, passed in a fresh clone with an empty
+HOME on the eight-core machine with nothing else running, in 1,152 seconds
+(19 minutes) for ``make ci``. lint took 448 seconds, elab 521, the tests
+with coverage 963 (26 passed, 0 failed, no known failure listed, 100.0 % of
+lines, 99.4 % of branches, 10 of 10 cover points), formal 368 and the
+mutants 1,152 (31 killed, M30 proved equivalent, M02 and M24 waived).
 The mutants end last. No run on two cores has been made, so the two-core
 time is not known. The processor time of earlier runs, 158 to 244 minutes,
 would need 79 to 122 minutes on two fully used cores, which is worked out

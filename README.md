@@ -109,7 +109,7 @@ seed 1.
 | UCI vectors bit-identical through `fth_top` | every vector | 867 of 867, and 5,000 of 5,000 random (A, E) | `make test-top_enc` (enc_vectors), `make enc-sweep` |
 | injection to posted error | 2,000 cycles | 551 cycles at most on seed 1 (a bit-memory double error on hypothesis 0 of a batch of 64 worst-case hypotheses), 294 at most in the short-batch tests, and 634 and 622 on seeds 2 and 3 of the plain build | `make test-top_ras` (ras_long_batch and the other recovery tests) |
 | scrub after reset | covers every RAM | 2,048 cycles | `make test-top_ras` (ras_reset) |
-| RTL line and branch points hit, after exclusions | 90 % | 100.0 % of lines (1,190 of 1,190), 99.4 % of branches (2,024 of 2,036), 10 of 10 cover points | `make coverage` |
+| RTL line and branch points hit, after exclusions | 90 % | 100.0 % of lines (1,195 of 1,195), 99.4 % of branches (2,038 of 2,050), 10 of 10 cover points | `make coverage` |
 | block error rate gap to a floating-point CRC-aided list-8 decoder at 10^-2, BPSK over AWGN, on the model at the shipped thresholds (4095) | 0.25 dB at three code points | 0.012 dB (A = 100, AL 2), 0.024 dB (A = 64, AL 4), 0.037 dB (A = 140, AL 8), upper ends of the 95 % intervals 0.025, 0.036 and 0.051 dB | `make accuracy` |
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
@@ -168,7 +168,7 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
   ENC_IDLE during AXI traffic and the encode status count after a ring wait
   of 2^31 cycles (Fathom-SCL interface specification). No fault or hang if
   software keeps to its rules.
-- A CI run on two cores is not shown to stay well inside 120 minutes (18
+- A CI run on two cores is not shown to stay well inside 120 minutes (19
   minutes on eight cores in the last run, not measured on two). CI only.
 - Smaller gaps, none a fault or hang: the fth_llr load ports alone miss
   setup by 0.021 ns, PE regrouping is not built, the rate matcher is slower
