@@ -227,9 +227,9 @@ module fth_rm_drain
 
   // Offer
   // Stamps are compared by their difference, which holds across a wrap of
-  // i_now. A last offer that grows 2^30 cycles old with no job queued here is
-  // marked old, and the next settle stamp then wins, because that job settled
-  // after it.
+  // i_now while they are less than 2^31 cycles apart. A last offer that grows
+  // 2^30 cycles old with no job queued here is marked old, and the next settle
+  // stamp then wins, because that job settled after it.
   assign settle_later = offer_old_r || ($signed(take_settle - offer_r) > 0);
   assign offer_age = i_now - offer_r;
 
