@@ -100,15 +100,15 @@ make target                    CI     last result
 ``make pnr``                   no     fourteen runs pass under the current
                                       port constraints, the others have not
                                       finished (see Known issues)
-``make netlist-reset``         no     passed on the latest ``fth_top_e1``
-                                      netlist, of the RTL before the watchdog
-                                      and encode status mends (3,072 cycles,
-                                      SCRUB_BUSY 0 at cycle 2,053, 668 s), and
+``make netlist-reset``         no     passed on the ``fth_top_e1`` netlist of
+                                      the current RTL (3,072 cycles,
+                                      SCRUB_BUSY 0 at cycle 2,053, 527 s), and
                                       on that of the RTL before the two X
                                       changes
-``make netlist-test``          no     FAILED on the latest ``fth_top_e1``
-                                      netlist and on that of the RTL before
-                                      the two X changes (see Known issues)
+``make netlist-test``          no     FAILED on the ``fth_top_e1`` netlist of
+                                      the current RTL and on that of the RTL
+                                      before the two X changes (see Known
+                                      issues)
 ``make netlist-rtl``           no     passed on the RTL before the engine's head
                                       registers and the registered APB read
 ``make netlist-random``        no     not run to a result. The flat fth_top
@@ -145,6 +145,10 @@ make target                     result
 ``make pnr``                    fth_rm_drain and fth_rm_queue pass
                                 (Fathom-SCL design notes, "Results" under
                                 "Layout")
+``make netlist-reset``          passed on the ``fth_top_e1`` netlist of the
+                                current RTL
+``make netlist-test``           FAILED on the same netlist, first X at cycle
+                                2,128 (see Known issues)
 ==============================  ============================================
 
 The figures of each run are in the README ("Measured results") and in the
@@ -206,16 +210,16 @@ lane's data unless the head word is live. ``make test-engine`` and ``make
 test-crc`` pass after the change (Fathom-SCL verification, "Gate-level
 tests").
 
-The replay on the latest netlist (``make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0``), made from the RTL before the watchdog and encode status mends of fth_pe_restart, fth_ras and fth_rm_drain, fails earlier and elsewhere. AWVALID is
-X from cycle 2,204, WVALID from 2,205 and CB TVALID from 2,209, while the
-coded-bit frame of the encode job is formed, with 5,087 mismatches in 3,889
-compared cycles (995 s in Icarus). The earlier netlists of the same encoder
-RTL were known at those cycles, so the X reaches the encode path by a route
-that depends on how this synthesis mapped it. It has not been traced. ``make
-netlist-reset`` passes on this netlist, every control output known in all
-3,072 cycles checked. This was the first attempt at the replay with the two
-X changes.
+The replay on the netlist of the current RTL (``make synth
+DESIGN=fth_top_e1 SYNTH_TIMING=0``) fails earlier and elsewhere. LLR TREADY
+is X from cycle 2,128, AWVALID from 2,129 and WVALID from 2,130, where the
+RTL has known values, with 5,314 mismatches in 3,889 compared cycles (641 s
+in Icarus). The netlist before the two X changes was known at those cycles,
+and the replay of the netlist before the watchdog and encode status mends
+went X first at cycle 2,204 in the encode path. The first X thus moves with
+each synthesis, so a power-up X survives by a route that depends on how the
+netlist is mapped. It has not been traced. ``make netlist-reset`` passes on
+this netlist, every control output known in all 3,072 cycles checked.
 
 Whether the failure can corrupt a result or hang the block is not known.
 What is known:

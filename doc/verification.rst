@@ -1625,8 +1625,8 @@ The last replayed netlist was made from the RTL with the entries of the
 program word queue cleared at reset, before the two X changes of "Tracing
 the X" (``make synth DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1
 SYNTH_TIMING=0``). The latest netlist (``make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0``, 55 min 53 s), of the RTL before the watchdog and encode status mends, has been run once in
-each bench. No netlist of the current RTL has been replayed.
+SYNTH_TIMING=0``, 21 min 36 s), of the current RTL, has been run once in
+each bench.
 
 ======================  ====================  ==================================
 target                  design                result
@@ -1646,25 +1646,27 @@ target                  design                result
                                               checked, SCRUB_BUSY 0 at cycle
                                               2,053 after release, 1,435 s,
                                               12 GB peak in the compile
-``make netlist-test``   latest netlist        FAILED: AWVALID X from cycle
-                                              2,204, WVALID from 2,205, CB
-                                              TVALID from 2,209, where the RTL
-                                              has 0. 5,087 mismatches in 3,889
-                                              compared cycles, 995 s in Icarus
+``make netlist-test``   latest netlist        FAILED: LLR TREADY X from
+                                              cycle 2,128, AWVALID from 2,129,
+                                              WVALID from 2,130, where the RTL
+                                              has known values. 5,314
+                                              mismatches in 3,889 compared
+                                              cycles, 641 s in Icarus, 12.3 GB
+                                              peak
 ``make netlist-reset``  latest netlist        passed: every control output
                                               known in all 3,072 cycles
                                               checked, SCRUB_BUSY 0 at cycle
-                                              2,053 after release, 668 s
+                                              2,053 after release, 527 s,
+                                              12.3 GB peak
 ======================  ====================  ==================================
 
-On the latest netlist the first X reaches AWVALID at cycle
-2,204, while the coded-bit frame of the encode job is formed. These are
-the cycles and outputs of the first netlist that was ever replayed, whose X
-came from the row banks of fth_enc_xform before they were reset (see
-"Tracing the X").
-The encoder RTL has not changed since the netlists that were known there,
-so this synthesis maps some part of the encode path so that an X of power-up
-survives. It has not been traced.
+On the latest netlist the first X reaches LLR TREADY at cycle 2,128, and
+AWVALID a cycle later. The netlist of the RTL before the watchdog and encode
+status mends went X first at cycle 2,204, while the coded-bit frame of the
+encode job was formed, and the netlist before the two X changes only at
+2,527. Where the first X appears thus depends on how each synthesis maps the
+design, so some X of power-up survives in a mapped form. It has not been
+traced.
 
 On the netlist before the two X changes, every compared output of the
 failing replay equals the RTL's up to cycle 2,526, including the coded-bit frame (CB TVALID in cycles 2,214 to 2,223 of

@@ -125,15 +125,14 @@ have not finished.
 
 The gate-level tests run the netlist of `fth_top_e1` (fth_top with one
 engine). The latest netlist (`make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`)
-is of the RTL before the watchdog and encode status mends of fth_pe_restart, fth_ras
-and fth_rm_drain, and has been run in both Icarus benches. The other results
-are from the netlist of the RTL before the two X changes of fth_crc_buf and
-fth_pe_prog. No netlist of the current RTL has been replayed.
+is of the current RTL and has been run in both Icarus benches. The other
+results are from the netlist of the RTL before the two X changes of
+fth_crc_buf and fth_pe_prog.
 
 | target | last result |
 |---|---|
-| `make netlist-reset` | passed on the latest netlist, every control output known in all 3,072 cycles, SCRUB_BUSY 0 at cycle 2,053 (668 s in Icarus), and on the netlist before the two X changes |
-| `make netlist-test` | FAILED on the latest netlist, AWVALID X from cycle 2,204, WVALID from 2,205 and CB TVALID from 2,209 where the RTL has 0, during the encode job, not traced. FAILED on the netlist before the two X changes, AWVALID X from cycle 2,527 |
+| `make netlist-reset` | passed on the latest netlist, every control output known in all 3,072 cycles, SCRUB_BUSY 0 at cycle 2,053 (527 s in Icarus), and on the netlist before the two X changes |
+| `make netlist-test` | FAILED on the latest netlist, LLR TREADY X from cycle 2,128, AWVALID from 2,129 and WVALID from 2,130, where the RTL has known values, not traced. FAILED on the netlist before the two X changes, AWVALID X from cycle 2,527 |
 | `make netlist-rtl` | passed on the RTL before the engine's head registers and the registered APB read |
 | `make netlist-random` | not run to a result, because Verilator did not finish building the flat fth_top shell in 62 minutes, so no seed ran |
 | `make netlist-cells` | passed on the fth_crc_buf netlist, 4 seeds |
@@ -147,8 +146,8 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
 
 - `make netlist-test` fails, and we list it as a miss. On the netlist
   before the two X changes the X came from the CRC buffer, which the RTL now
-  resets and gates. On the latest netlist it appears earlier, in
-  the encode job (cycle 2,204), and has not been traced. Effect not known.
+  resets and gates. On the netlist of the current RTL it appears earlier,
+  on LLR TREADY (cycle 2,128), and has not been traced. Effect not known.
 - The codeword stores of fth_enc and fth_rm have one parity bit per row or
   beat, so a flop upset after the check can send wrong coded bits with no
   error reported. A data fault under an upset, with no design fault known.
