@@ -3897,13 +3897,14 @@ fth_srch_sum
 fth_enc_crc,           the submodules of fth_enc    the two RAMs and the logic of
 fth_enc_ins,                                        fth_enc itself
 fth_enc_xform
-fth_rm_prep,           the submodules of fth_rm     the job FIFOs and the logic of
-fth_rm_cw_store,                                    fth_rm itself
-fth_rm_walk,
+fth_rm_prep,           the submodules of fth_rm,    the header queue and the logic
+fth_rm_cw_store,       the output job queue as      of fth_rm itself
+fth_rm_walk,           ``fth_rm_queue``
 fth_rm_select,
 fth_rm_pack,
 fth_rm_fbuf,
-fth_rm_drain
+fth_rm_drain,
+fth_rm_queue
 =====================  ===========================  ==============================
 
 These parts of the design are in no layout run at their shipped size and
