@@ -185,6 +185,57 @@ export CORNERS = $(or $($(DESIGN)_CORNERS),WC BC)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# LAYOUT RUNS
+# Plain make pnr takes every run below. A run's expected peak memory in GB
+# (<run>_LAYOUT_GB, 6 unless set) lets syn/pnr.sh start runs side by side
+# while their sum fits the memory it finds free. The figures are the peaks
+# of earlier runs, rounded up, or for a run that has not finished, the peak
+# of a run of about its size.
+LAYOUT_RUNS := fth_ras fth_csr fth_dma fth_pbch fth_path \
+  fth_llr_ingest fth_llr_stage fth_llr_load_window4 fth_llr_bank \
+  fth_pe_leaf fth_pe_wide_mem fth_pe_psum_s8 fth_pe_psum_s7 \
+  fth_pe_prog fth_pe_ptr fth_pe_seq fth_pe_bits \
+  fth_pe_decide fth_pe_array fth_pe_ports fth_pe_restart \
+  fth_pe_frame_proof fth_pe_core_proof fth_crc_proof fth_crc_buf \
+  fth_frz_mask fth_frz_crc fth_frz_walk fth_frz_store \
+  fth_srch_accept fth_srch_slot fth_srch_rank fth_srch_disp fth_srch_rec fth_srch_sum \
+  fth_enc_crc fth_enc_ins fth_enc_xform \
+  fth_rm_prep fth_rm_cw_store fth_rm_walk fth_rm_select fth_rm_pack fth_rm_fbuf \
+  fth_rm_drain fth_rm_queue
+fth_pe_leaf_LAYOUT_GB := 15
+fth_dma_LAYOUT_GB := 13
+fth_llr_load_window4_LAYOUT_GB := 13
+fth_pe_psum_s8_LAYOUT_GB := 13
+fth_pe_core_proof_LAYOUT_GB := 12
+fth_path_LAYOUT_GB := 10
+fth_pe_ptr_LAYOUT_GB := 10
+fth_pe_psum_s7_LAYOUT_GB := 10
+fth_frz_store_LAYOUT_GB := 10
+fth_csr_LAYOUT_GB := 9
+fth_enc_xform_LAYOUT_GB := 8
+fth_crc_proof_LAYOUT_GB := 8
+fth_crc_buf_LAYOUT_GB := 8
+fth_pe_wide_mem_LAYOUT_GB := 8
+fth_frz_mask_LAYOUT_GB := 7
+fth_frz_crc_LAYOUT_GB := 7
+fth_pe_frame_proof_LAYOUT_GB := 7
+fth_pe_bits_LAYOUT_GB := 7
+fth_srch_slot_LAYOUT_GB := 8
+fth_enc_ins_LAYOUT_GB := 8
+fth_rm_cw_store_LAYOUT_GB := 8
+fth_pe_prog_LAYOUT_GB := 5
+fth_frz_walk_LAYOUT_GB := 5
+fth_llr_ingest_LAYOUT_GB := 4
+fth_llr_stage_LAYOUT_GB := 4
+fth_llr_bank_LAYOUT_GB := 4
+fth_pe_seq_LAYOUT_GB := 4
+fth_pe_ports_LAYOUT_GB := 4
+fth_pe_restart_LAYOUT_GB := 4
+fth_ras_LAYOUT_GB := 4
+fth_rm_drain_LAYOUT_GB := 4
+fth_rm_queue_LAYOUT_GB := 4
+export LAYOUT_GB = $(or $($(DESIGN)_LAYOUT_GB),6)
+
 # TIME LIMITS
 # A layout run stops at its limit, which allows for a machine shared with
 # other jobs.
