@@ -40,7 +40,7 @@ else
   [ "$budget" -ge 1 ] || budget=1
 fi
 
-declare -A need
+declare -A need=()
 for unit in "${units[@]}"; do
   gb=$(config_value "$unit" LAYOUT_GB) || { echo "pnr: $unit: not a run of syn/config.mk"; exit 1; }
   [[ "$gb" =~ ^[0-9]+$ ]] || { echo "pnr: $unit: LAYOUT_GB '$gb' is not a whole number"; exit 1; }
@@ -86,7 +86,7 @@ run_one() {
   python3 "$syn_dir/check_layout.py" "$work" "$unit"
 }
 
-declare -A running_unit
+declare -A running_unit=()
 declare -a passed=() failed=()
 used=0
 while [ ${#queue[@]} -gt 0 ] || [ ${#running_unit[@]} -gt 0 ]; do
