@@ -9,6 +9,8 @@ fth_frz_MACROS := fakeram7_2048x39
 fth_llr_LIST := rtl/fth_llr.f
 fth_llr_MACROS := fakeram7_256x256 fakeregfile_32x46
 fth_csr_LIST := rtl/fth_top_units.f
+# fth_top gives the register block three log ports
+fth_csr_PARAMS := LOG_PORTS 3
 fth_dma_LIST := rtl/fth_top_units.f
 fth_srch_LIST := rtl/fth_srch.f
 fth_path_LIST := rtl/fth_path_crc.f
@@ -80,9 +82,6 @@ fth_pe_psum_s8_PARAMS := STAGE 8
 fth_pe_psum_s7_LIST := rtl/fth_engine.f
 fth_pe_psum_s7_TOP := fth_pe_psum_stage
 fth_pe_psum_s7_PARAMS := STAGE 7
-# Two frame modules timed alone at list size 8, for synthesis only
-fth_pe_ptr_LIST := rtl/fth_engine.f
-fth_pe_prog_LIST := rtl/fth_engine.f
 fth_crc_buf_LIST := rtl/fth_path_crc.f
 fth_llr_ingest_LIST := rtl/fth_llr.f
 fth_llr_stage_LIST := rtl/fth_llr.f

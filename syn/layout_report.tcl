@@ -10,8 +10,33 @@ foreach corner $::env(CORNERS) {
   read_spef -corner $corner $spef
 }
 
-# AREA
+# PARASITICS
+# read_spef is silent on a file cut short, so every driver of a net with two
+# or more pins must be annotated. The listing also names pins on no net,
+# which are skipped.
+set listing $::env(REPORTS_DIR)/layout_unannotated.rpt
+report_parasitic_annotation -report_unannotated > $listing
 set block [ord::get_db_block]
+set unannotated 0
+set file [open $listing]
+foreach line [split [read $file] "\n"] {
+  set name [string trim $line]
+  if {$name eq "" || [string match "Found *" $name]} continue
+  set term [$block findITerm $name]
+  if {$term eq "NULL"} { set term [$block findBTerm $name] }
+  if {$term eq "NULL"} { incr unannotated; continue }
+  set net [$term getNet]
+  if {$net ne "NULL" && [llength [$net getITerms]] + [llength [$net getBTerms]] >= 2} { incr unannotated }
+}
+close $file
+
+# CONSTRAINTS
+# An unclocked register or an endpoint without a constraint would drop its
+# paths from the slack below without a warning.
+set timing_clean [check_setup -verbose]
+check_setup -verbose > $::env(REPORTS_DIR)/layout_check_setup.rpt
+
+# AREA
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
@@ -63,6 +88,8 @@ puts [format "LAYOUT area %.1f %.1f %.1f" [expr {$cell_area + $macro_area}] $cel
 puts [format "LAYOUT utilization %.1f" [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
 puts "LAYOUT nets $nets"
 puts "LAYOUT unrouted $unrouted"
+puts "LAYOUT unannotated $unannotated"
+puts "LAYOUT timing_checks_clean $timing_clean"
 foreach corner $::env(CORNERS) {
   foreach check {setup hold} {
     puts [format "LAYOUT %s %s %.3f %s" $check $corner $slack($corner,$check) $ends($corner,$check)]
