@@ -134,6 +134,59 @@ fth_rm_queue_LIST := rtl/fth_rm.f
 fth_rm_queue_TOP := fth_rm_fifo
 fth_rm_queue_PARAMS := WIDTH 106 DEPTH 4 MARK_STAMP 1
 
+# COVERAGE RUNS
+# Stages 6 to 0 of the partial sums of one frame
+fth_pe_psum_s6_LIST := rtl/fth_engine.f
+fth_pe_psum_s6_TOP := fth_pe_psum_stage
+fth_pe_psum_s6_PARAMS := STAGE 6
+fth_pe_psum_s5_LIST := rtl/fth_engine.f
+fth_pe_psum_s5_TOP := fth_pe_psum_stage
+fth_pe_psum_s5_PARAMS := STAGE 5
+fth_pe_psum_s4_LIST := rtl/fth_engine.f
+fth_pe_psum_s4_TOP := fth_pe_psum_stage
+fth_pe_psum_s4_PARAMS := STAGE 4
+fth_pe_psum_s3_LIST := rtl/fth_engine.f
+fth_pe_psum_s3_TOP := fth_pe_psum_stage
+fth_pe_psum_s3_PARAMS := STAGE 3
+fth_pe_psum_s2_LIST := rtl/fth_engine.f
+fth_pe_psum_s2_TOP := fth_pe_psum_stage
+fth_pe_psum_s2_PARAMS := STAGE 2
+fth_pe_psum_s1_LIST := rtl/fth_engine.f
+fth_pe_psum_s1_TOP := fth_pe_psum_stage
+fth_pe_psum_s1_PARAMS := STAGE 1
+fth_pe_psum_s0_LIST := rtl/fth_engine.f
+fth_pe_psum_s0_TOP := fth_pe_psum_stage
+fth_pe_psum_s0_PARAMS := STAGE 0
+# Event counters of fth_top
+fth_top_cnt_LIST := rtl/fth_top.f
+# fth_srch with batches of 16 candidates and 2 hypotheses, for four
+# engines and for one
+fth_srch_proof_LIST := rtl/fth_srch.f
+fth_srch_proof_TOP := fth_srch
+fth_srch_proof_DEFINES := -D FTH_SRCH_PROOF_SIZE
+fth_srch_proof_e1_LIST := rtl/fth_srch.f
+fth_srch_proof_e1_TOP := fth_srch
+fth_srch_proof_e1_PARAMS := NUM_ENGINES 1
+fth_srch_proof_e1_DEFINES := -D FTH_SRCH_PROOF_SIZE
+# fth_llr and fth_frz serving fewer engines
+fth_llr_e1_LIST := rtl/fth_llr.f
+fth_llr_e1_TOP := fth_llr
+fth_llr_e1_PARAMS := NUM_ENGINES 1
+fth_llr_e1_MACROS := $(fth_llr_MACROS)
+fth_llr_e2_LIST := rtl/fth_llr.f
+fth_llr_e2_TOP := fth_llr
+fth_llr_e2_PARAMS := NUM_ENGINES 2
+fth_llr_e2_MACROS := $(fth_llr_MACROS)
+fth_frz_e1_LIST := rtl/fth_frz.f
+fth_frz_e1_TOP := fth_frz
+fth_frz_e1_PARAMS := NUM_ENGINES 1
+fth_frz_e1_MACROS := $(fth_frz_MACROS)
+fth_frz_e1_proof_LIST := rtl/fth_frz.f
+fth_frz_e1_proof_TOP := fth_frz
+fth_frz_e1_proof_PARAMS := NUM_ENGINES 1
+fth_frz_e1_proof_DEFINES := -D FTH_PROOF_SIZE
+fth_frz_e1_proof_MACROS := $(fth_frz_MACROS)
+
 # SYNTHESIS ONLY
 # Past the size of a layout run, so these are taken by make synth alone.
 fth_pe_proof_LIST := rtl/fth_engine.f
