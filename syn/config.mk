@@ -158,33 +158,11 @@ fth_pe_psum_s0_TOP := fth_pe_psum_stage
 fth_pe_psum_s0_PARAMS := STAGE 0
 # Event counters of fth_top
 fth_top_cnt_LIST := rtl/fth_top.f
-# fth_srch with batches of 16 candidates and 2 hypotheses, for four
-# engines and for one
-fth_srch_proof_LIST := rtl/fth_srch.f
-fth_srch_proof_TOP := fth_srch
-fth_srch_proof_DEFINES := -D FTH_SRCH_PROOF_SIZE
-fth_srch_proof_e1_LIST := rtl/fth_srch.f
-fth_srch_proof_e1_TOP := fth_srch
-fth_srch_proof_e1_PARAMS := NUM_ENGINES 1
-fth_srch_proof_e1_DEFINES := -D FTH_SRCH_PROOF_SIZE
-# fth_llr and fth_frz serving fewer engines
+# fth_llr serving one engine, with one load port
 fth_llr_e1_LIST := rtl/fth_llr.f
 fth_llr_e1_TOP := fth_llr
 fth_llr_e1_PARAMS := NUM_ENGINES 1
 fth_llr_e1_MACROS := $(fth_llr_MACROS)
-fth_llr_e2_LIST := rtl/fth_llr.f
-fth_llr_e2_TOP := fth_llr
-fth_llr_e2_PARAMS := NUM_ENGINES 2
-fth_llr_e2_MACROS := $(fth_llr_MACROS)
-fth_frz_e1_LIST := rtl/fth_frz.f
-fth_frz_e1_TOP := fth_frz
-fth_frz_e1_PARAMS := NUM_ENGINES 1
-fth_frz_e1_MACROS := $(fth_frz_MACROS)
-fth_frz_e1_proof_LIST := rtl/fth_frz.f
-fth_frz_e1_proof_TOP := fth_frz
-fth_frz_e1_proof_PARAMS := NUM_ENGINES 1
-fth_frz_e1_proof_DEFINES := -D FTH_PROOF_SIZE
-fth_frz_e1_proof_MACROS := $(fth_frz_MACROS)
 
 # SYNTHESIS ONLY
 # Past the size of a layout run, so these are taken by make synth alone.
@@ -245,7 +223,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # of a run of about its size.
 LAYOUT_RUNS := fth_ras fth_csr fth_dma fth_pbch fth_path \
   fth_llr_ingest fth_llr_stage fth_llr_load_window4 fth_llr_bank \
-  fth_pe_leaf fth_pe_wide_mem fth_pe_psum_s8 fth_pe_psum_s7 \
+  fth_llr_e1 fth_top_cnt \
+  fth_pe_leaf fth_pe_wide_mem fth_pe_psum_s8 fth_pe_psum_s7 fth_pe_psum_s6 fth_pe_psum_s5 \
+  fth_pe_psum_s4 fth_pe_psum_s3 fth_pe_psum_s2 fth_pe_psum_s1 fth_pe_psum_s0 \
   fth_pe_prog fth_pe_ptr fth_pe_seq fth_pe_bits \
   fth_pe_decide fth_pe_array fth_pe_ports fth_pe_restart \
   fth_pe_frame_proof fth_pe_core_proof fth_crc_proof fth_crc_buf \
@@ -255,6 +235,7 @@ LAYOUT_RUNS := fth_ras fth_csr fth_dma fth_pbch fth_path \
   fth_rm_prep fth_rm_cw_store fth_rm_walk fth_rm_select fth_rm_pack fth_rm_fbuf \
   fth_rm_drain fth_rm_queue
 fth_pe_leaf_LAYOUT_GB := 15
+fth_llr_e1_LAYOUT_GB := 13
 fth_dma_LAYOUT_GB := 13
 fth_llr_load_window4_LAYOUT_GB := 13
 fth_pe_psum_s8_LAYOUT_GB := 13
