@@ -267,6 +267,14 @@ fth_pe_restart_LAYOUT_GB := 4
 fth_ras_LAYOUT_GB := 4
 fth_rm_drain_LAYOUT_GB := 4
 fth_rm_queue_LAYOUT_GB := 4
+fth_pe_psum_s6_LAYOUT_GB := 5
+fth_pe_psum_s5_LAYOUT_GB := 4
+fth_pe_psum_s4_LAYOUT_GB := 3
+fth_pe_psum_s3_LAYOUT_GB := 3
+fth_pe_psum_s2_LAYOUT_GB := 2
+fth_pe_psum_s1_LAYOUT_GB := 2
+fth_pe_psum_s0_LAYOUT_GB := 2
+fth_top_cnt_LAYOUT_GB := 2
 export LAYOUT_GB = $(or $($(DESIGN)_LAYOUT_GB),6)
 
 # TIME LIMITS
