@@ -105,6 +105,10 @@ fth_pe_ports_UTILIZATION := 14
 # Stage 7 of the partial sums has about 3,500 pins on 26,000 cells, so its
 # core is sized at 25 % to give the pin placer room on the edge.
 fth_pe_psum_s7_UTILIZATION := 25
+# The CRC entry buffer is wiring-bound: both runs at 40 % left thousands of
+# violations in the later passes of detailed routing, so its core is sized
+# at 30 %.
+fth_crc_buf_UTILIZATION := 30
 fth_frz_mask_LIST := rtl/fth_frz.f
 fth_frz_crc_LIST := rtl/fth_frz.f
 fth_frz_walk_LIST := rtl/fth_frz.f
