@@ -3750,14 +3750,27 @@ Layout
 
 We place and route each unit on its own with the stock OpenROAD flow for
 ASAP7, from the ``syn/config.mk`` and ``syn/constraint.sdc`` of synthesis.
-``make pnr DESIGN=<runs>`` takes the named runs of the config in turn, each
-in ``build/pnr/<run>``, from synthesis to the flow's final report. It then
-loads the routed design again with both corners (``syn/layout_report.tcl``)
-and checks the result with ``syn/check_layout.py``. The target is kept out
-of CI. A run stops at its time limit (``<run>_LAYOUT_LIMIT``, 240 minutes
-unless set), and a flow error, a time-out or a failed check fails the
-target. ``LAYOUT_RESUME=1`` keeps the steps that a stopped run finished, and
-``LAYOUT_CORES`` sets its threads (4 unless set).
+``make pnr`` takes every run of ``LAYOUT_RUNS`` in the config, and ``make
+pnr DESIGN=<runs>`` the named ones. Each run goes from synthesis to the
+flow's final report in ``build/pnr/<run>``. It then loads the routed design
+again with both corners (``syn/layout_report.tcl``) and is checked by
+``syn/check_layout.py``. Its lines go to ``build/pnr/<run>.pnr.log``, which
+the target prints when the run ends. The target is kept out of CI. It fails
+if any run fails its flow, its corner report or its check, or stops at its
+time limit (``<run>_LAYOUT_LIMIT``, 240 minutes unless set).
+
+Runs go side by side. Each run has an expected peak memory
+(``<run>_LAYOUT_GB``, 6 GB unless set, nearly all of it in detailed
+routing), and a run starts only while the expected peaks of the running
+runs and its own fit the budget, and its own fits the memory free at that
+moment. The budget is ``LAYOUT_MEMORY`` (GB), or the memory available when
+the target starts less 2 GB. ``LAYOUT_CORES`` sets the threads of a run (4
+unless set) and ``LAYOUT_JOBS`` the most runs at once (the cores over the
+threads of a run unless set). The largest runs start first. A run larger
+than the budget starts when nothing else runs. An interrupted target stops
+its runs. ``LAYOUT_RESUME=1`` keeps the steps that a stopped run finished,
+as long as its settings and sources are those it was started with, and
+always makes the parasitics and the final report again.
 
 =================  =========================================================
 setting            value
@@ -3809,10 +3822,19 @@ A run passes ``syn/check_layout.py`` when:
 
 - every figure of the corner report is present and every line parses;
 - every signal net with two or more pins has a wire;
+- every driver of such a net has parasitics from the extracted SPEF
+  (``read_spef`` does not warn on a file cut short);
+- ``check_setup`` finds no unclocked register, unconstrained endpoint or
+  other constraint fault;
+- the routed design's constraints (``6_final.sdc``) have exactly one clock,
+  i_clk at 2604 ps, and every other port of the routed netlist has its own
+  minimum and maximum delay at the budget below;
 - the router's last DRC count (``detailedroute__route__drc_errors`` in
   ``5_2_route.json``) is 0 and ``5_route_drc.rpt`` lists no violation;
-- no worst setup or hold slack at WC or BC is negative;
-- every step of the flow logged its run time.
+- no worst setup or hold slack at WC or BC is negative, including a slack
+  that prints as -0.000;
+- every step of the flow logged its run time, none logged a failed or
+  killed command, and no step log is left unfinished.
 
 The checker also reads a run folder on its own, for example
 ``python3 syn/check_layout.py build/pnr/fth_path fth_path``.
