@@ -41,6 +41,8 @@ rtl/engine/fth_pe_wide_mem.sv
 rtl/engine/fth_pe_ptr.sv
 rtl/engine/fth_pe_psum_stage.sv
 rtl/engine/fth_pe_psum.sv
+rtl/engine/fth_pe_leaf_path.sv
+rtl/engine/fth_pe_leaf_frame.sv
 rtl/engine/fth_pe_leaf.sv
 rtl/engine/fth_pe_decide.sv
 rtl/engine/fth_pe_bits.sv

@@ -134,6 +134,15 @@ fth_rm_queue_LIST := rtl/fth_rm.f
 fth_rm_queue_TOP := fth_rm_fifo
 fth_rm_queue_PARAMS := WIDTH 106 DEPTH 4 MARK_STAMP 1
 
+# LEAF RUNS
+# fth_pe_leaf is laid out by its submodules. The run of one path's sort and
+# running list stands for all eight paths, and the frame flags with the
+# rate-0 queues are the other run.
+fth_pe_leaf_path_LIST := rtl/fth_engine.f
+fth_pe_leaf_path_LAYOUT_GB := 5
+fth_pe_leaf_frame_LIST := rtl/fth_engine.f
+fth_pe_leaf_frame_LAYOUT_GB := 5
+
 # SYNTHESIS ONLY
 # Past the size of a layout run, so these are taken by make synth alone.
 fth_pe_proof_LIST := rtl/fth_engine.f
