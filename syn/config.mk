@@ -168,6 +168,15 @@ fth_llr_e1_TOP := fth_llr
 fth_llr_e1_PARAMS := NUM_ENGINES 1
 fth_llr_e1_MACROS := $(fth_llr_MACROS)
 
+# LEAF RUNS
+# fth_pe_leaf is laid out by its submodules. The run of one path's sort and
+# running list stands for all eight paths, and the frame flags with the
+# rate-0 queues are the other run.
+fth_pe_leaf_path_LIST := rtl/fth_engine.f
+fth_pe_leaf_path_LAYOUT_GB := 5
+fth_pe_leaf_frame_LIST := rtl/fth_engine.f
+fth_pe_leaf_frame_LAYOUT_GB := 5
+
 # SYNTHESIS ONLY
 # Past the size of a layout run, so these are taken by make synth alone.
 fth_pe_proof_LIST := rtl/fth_engine.f
@@ -228,7 +237,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 LAYOUT_RUNS := fth_ras fth_csr fth_dma fth_pbch fth_path \
   fth_llr_ingest fth_llr_stage fth_llr_load_window4 fth_llr_bank \
   fth_llr_e1 fth_top_cnt \
-  fth_pe_leaf fth_pe_wide_mem fth_pe_psum_s8 fth_pe_psum_s7 fth_pe_psum_s6 fth_pe_psum_s5 \
+  fth_pe_leaf_path fth_pe_leaf_frame fth_pe_wide_mem fth_pe_psum_s8 fth_pe_psum_s7 fth_pe_psum_s6 fth_pe_psum_s5 \
   fth_pe_psum_s4 fth_pe_psum_s3 fth_pe_psum_s2 fth_pe_psum_s1 fth_pe_psum_s0 \
   fth_pe_prog fth_pe_ptr fth_pe_seq fth_pe_bits \
   fth_pe_decide fth_pe_array fth_pe_ports fth_pe_restart \
@@ -238,7 +247,6 @@ LAYOUT_RUNS := fth_ras fth_csr fth_dma fth_pbch fth_path \
   fth_enc_crc fth_enc_ins fth_enc_xform \
   fth_rm_prep fth_rm_cw_store fth_rm_walk fth_rm_select fth_rm_pack fth_rm_fbuf \
   fth_rm_drain fth_rm_queue
-fth_pe_leaf_LAYOUT_GB := 15
 fth_llr_e1_LAYOUT_GB := 13
 fth_dma_LAYOUT_GB := 13
 fth_llr_load_window4_LAYOUT_GB := 13
