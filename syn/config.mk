@@ -173,9 +173,9 @@ fth_llr_e1_MACROS := $(fth_llr_MACROS)
 # running list stands for all eight paths, and the frame flags with the
 # rate-0 queues are the other run.
 fth_pe_leaf_path_LIST := rtl/fth_engine.f
-fth_pe_leaf_path_LAYOUT_GB := 5
+fth_pe_leaf_path_LAYOUT_GB := 3
 fth_pe_leaf_frame_LIST := rtl/fth_engine.f
-fth_pe_leaf_frame_LAYOUT_GB := 5
+fth_pe_leaf_frame_LAYOUT_GB := 4
 
 # SYNTHESIS ONLY
 # Past the size of a layout run, so these are taken by make synth alone.
