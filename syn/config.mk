@@ -236,7 +236,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # of a run of about its size.
 LAYOUT_RUNS := fth_ras fth_csr fth_dma fth_pbch fth_path \
   fth_llr_ingest fth_llr_stage fth_llr_load_window4 fth_llr_bank \
-  fth_llr_e1 fth_top_cnt \
+  fth_llr_e1 \
   fth_pe_leaf_path fth_pe_leaf_frame fth_pe_wide_mem fth_pe_psum_s8 fth_pe_psum_s7 fth_pe_psum_s6 fth_pe_psum_s5 \
   fth_pe_psum_s4 fth_pe_psum_s3 fth_pe_psum_s2 fth_pe_psum_s1 fth_pe_psum_s0 \
   fth_pe_prog fth_pe_ptr fth_pe_seq fth_pe_bits \
@@ -259,7 +259,7 @@ fth_frz_store_LAYOUT_GB := 10
 fth_csr_LAYOUT_GB := 9
 fth_enc_xform_LAYOUT_GB := 8
 fth_crc_proof_LAYOUT_GB := 8
-fth_crc_buf_LAYOUT_GB := 8
+fth_crc_buf_LAYOUT_GB := 7
 fth_pe_wide_mem_LAYOUT_GB := 8
 fth_frz_mask_LAYOUT_GB := 7
 fth_frz_crc_LAYOUT_GB := 7
@@ -279,6 +279,7 @@ fth_pe_restart_LAYOUT_GB := 4
 fth_ras_LAYOUT_GB := 4
 fth_rm_drain_LAYOUT_GB := 4
 fth_rm_queue_LAYOUT_GB := 4
+fth_pbch_LAYOUT_GB := 5
 fth_pe_psum_s6_LAYOUT_GB := 5
 fth_pe_psum_s5_LAYOUT_GB := 4
 fth_pe_psum_s4_LAYOUT_GB := 3
@@ -286,7 +287,6 @@ fth_pe_psum_s3_LAYOUT_GB := 3
 fth_pe_psum_s2_LAYOUT_GB := 2
 fth_pe_psum_s1_LAYOUT_GB := 2
 fth_pe_psum_s0_LAYOUT_GB := 2
-fth_top_cnt_LAYOUT_GB := 2
 export LAYOUT_GB = $(or $($(DESIGN)_LAYOUT_GB),6)
 
 # TIME LIMITS
