@@ -1720,7 +1720,10 @@ fth_pe_wide_mem    stage 7 and 8 slots of both frames in SECDED macros
 fth_pe_ptr         pointer table, slot reference counts and free list
 fth_pe_psum        partial sums, one fth_pe_psum_stage per stage
 fth_pe_psum_stage  left sums, pointers and right sums of one stage
-fth_pe_leaf        leaf sums and least-reliable positions
+fth_pe_leaf        leaf sums and least-reliable positions, one
+                   fth_pe_leaf_path per path and fth_pe_leaf_frame
+fth_pe_leaf_path   chunk sort, sums and running leaf statistics of one path
+fth_pe_leaf_frame  busy flags, statistics handshake, rate-0 queues
 fth_pe_decide      survivor decisions and information bits of a leaf
 fth_pe_bits        bit memory and traceback
 fth_pe_fifo        flop queue with reset entries (program words, rate-0
@@ -1914,6 +1917,24 @@ beat is issued.
   op issues one cycle after done.
 - fth_crc takes one node update at a time. A frame does not request its next
   split leaf before its previous update is done.
+
+The unit is built from one ``fth_pe_leaf_path`` per path and one
+``fth_pe_leaf_frame``, and ``fth_pe_leaf`` holds only their instances and
+wiring. A path module holds the input register, sort, chunk sums, sort
+register, merge, running statistics and rate-0 penalty of its path, with its
+own copy of the beat fields it needs (frame, stage, chunk, first and valid).
+The frame module repeats the two pipeline stages for the frame, feed and
+last-beat fields, and holds the busy flags, the statistics handshake, the
+rate-0 queues of both frames and the two assertions. The copies keep the
+sort and the merge of a path clear of its ports, so that each module can be
+laid out on its own.
+
+The split was checked against the single module it replaced with a Yosys
+miter of the two, proved equivalent by ABC ``dprove`` at list size 8 and at
+the proof size. Every register started at zero, don't-care bits were fixed
+to zero, and the inputs and reset were free in every cycle. Four faults
+planted in copies of the new modules were each reported as not equivalent.
+The miter is not kept in the repository, so no target repeats it.
 
 Bit memory and traceback
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3580,28 +3601,31 @@ The rows were measured on these RTL versions:
 - fth_csr with PRDATA and PSLVERR on flops. Its worst path is an
   ERRLOG_POP write, which frees a log slot in the same cycle and so reaches
   the grant of the error ports.
-- fth_pe on the current RTL. Of its 487 endpoints under 0.3 ns, 415 are the
-  slot reference counts ``count_r`` of fth_pe_ptr, 36 stage LLR chunk flops
-  of fth_pe_llr_mem and 36 the write data of the bit-memory macros, and 451
-  of them start at ``u_path/anc_r``, the ancestor register of fth_path. The
-  engine before the watchdog mend of fth_pe_restart gave 762,611 cells,
-  0.158 ns and 494 endpoints under 0.3 ns on the same path group.
+- fth_pe on the RTL before the split of fth_pe_leaf into path and frame
+  modules (see "Leaves"), which is the only change to its logic since. Of
+  its 487 endpoints under 0.3 ns, 415 are the slot reference counts
+  ``count_r`` of fth_pe_ptr, 36 stage LLR chunk flops of fth_pe_llr_mem and
+  36 the write data of the bit-memory macros, and 451 of them start at
+  ``u_path/anc_r``, the ancestor register of fth_path. The engine before
+  the watchdog mend of fth_pe_restart gave 762,611 cells, 0.158 ns and 494
+  endpoints under 0.3 ns on the same path group.
 - fth_pbch on the current RTL. It is a unit of PBCH combining that fth_top
   does not instantiate, synthesized alone and not laid out yet.
-- fth_top on the current RTL with four engines, joined with the fth_pe
-  netlist of the row above (``make synth DESIGN="fth_pe fth_top"``, 57 min
-  26 s for both on a lightly loaded machine, 13.2 GB at its peak). The row
-  counts the joined netlist, four engines included. Of its 1,988 endpoints
-  under 0.3 ns, 1,948 lie inside the engines, the 487 of the fth_pe row in
-  each of the four, and 40 are the read address and valid flops of the
-  fth_llr load ports, at +0.296 ns from ``u_llr.u_load.head_r``.
+- fth_top with four engines on the same RTL as fth_pe, joined with the
+  fth_pe netlist of the row above (``make synth DESIGN="fth_pe fth_top"``,
+  57 min 26 s for both on a lightly loaded machine, 13.2 GB at its peak).
+  The row counts the joined netlist, four engines included. Of its 1,988
+  endpoints under 0.3 ns, 1,948 lie inside the engines, the 487 of the
+  fth_pe row in each of the four, and 40 are the read address and valid
+  flops of the fth_llr load ports, at +0.296 ns from
+  ``u_llr.u_load.head_r``.
 - fth_top_e1 on the RTL with timing register H and the registered APB read,
   before the entry reset of the engine's queues. The shell synthesis took
   51 min 36 s beside the engine run, and the timing step, run on its own
-  with the target's script, about 3 minutes. The netlist of the current RTL
-  for the gate-level tests was made without the timing step (``make synth
-  DESIGN=fth_top_e1 SYNTH_TIMING=0``, 21 min 36 s beside the fth_top run),
-  so it gives no figures.
+  with the target's script, about 3 minutes. The netlist for the gate-level
+  tests, of the RTL before the split of fth_pe_leaf, was made without the
+  timing step (``make synth DESIGN=fth_top_e1 SYNTH_TIMING=0``, 21 min 36 s
+  beside the fth_top run), so it gives no figures.
 
 
 The flow lists only the worst path of each endpoint, so an engine endpoint
@@ -3637,15 +3661,16 @@ reg.   path cut                              register                           
 A      beat read of the stage 0 to 6 flops,  parity error registered in            none
        parity check, fth_pe_seq fail,        ``fth_pe_llr_mem``, the frame fails
        fth_path metrics                      one cycle after the read
-B      last merge of ``fth_pe_leaf`` to      decisions take the registered         none
-       ``fth_pe_decide``, bit memory,        statistics (``acc_r``)
+B      last merge of                         decisions take the registered         none
+       ``fth_pe_leaf_path`` to               statistics (``acc_r``)
+       ``fth_pe_decide``, bit memory,
        partial sums
-C      ``o_pe_chunk`` of ``fth_pe_core``,    PE outputs registered in              one cycle per
-       partial-sum read, PE, eight-key sort  ``fth_pe_leaf`` ahead of the sort     leaf with
-                                                                                   splits
-D      ``s1_frame_r`` of ``fth_pe_leaf``,    fth_path takes the registered         one cycle per
-       last merge, fth_path metrics and      statistics as well                    leaf with
-       rate-0 queue                                                                splits
+C      ``o_pe_chunk`` of ``fth_pe_core``,    PE outputs registered in each         one cycle per
+       partial-sum read, PE, eight-key sort  ``fth_pe_leaf_path`` ahead of the     leaf with
+                                             sort                                  splits
+D      ``s1_frame_r`` of                     fth_path takes the registered         one cycle per
+       ``fth_pe_leaf_path``, last merge,     statistics as well                    leaf with
+       fth_path metrics and rate-0 queue                                           splits
 E      ``head_r`` of ``fth_pe_prog``, beat   early stop registered in              none
        grant, early stop of fth_pe_seq,      ``fth_pe_seq``
        fth_path frame reset
@@ -3663,11 +3688,20 @@ H      ``head_r`` of ``fth_pe_prog``, queue  two head entries of the queue held 
        ``count_r``
 =====  ====================================  ====================================  ==============
 
-- D: ``s1_frame_r`` selects the running list of its frame for all eight
-  paths, and the mapped netlist drives it through a chain of 25 buffers
-  (1.3 ns) before the path request reaches fth_path. The statistics are
-  registered instead of duplicating the select, and the decisions read the
-  same register, so B needs no port of its own.
+- D: ``s1_frame_r`` selects the running list of its frame. When a single
+  register did this for all eight paths, the mapped netlist drove it through
+  a chain of 25 buffers (1.3 ns) before the path request reached fth_path.
+  The statistics are registered, and the decisions read the same register,
+  so B needs no port of its own. Each ``fth_pe_leaf_path`` now selects from
+  its own copy of ``s1_frame_r``, which reaches the merge through five
+  buffers (0.25 ns) in the synthesis of that module. The merge there still
+  takes 1.88 ns from ``s1_frame_r`` to ``acc_r`` at WC (timed by hand with
+  OpenSTA on that netlist), so D is kept. The flat synthesis of
+  ``fth_pe_leaf`` merges the nine copies (eight paths and
+  ``fth_pe_leaf_frame``) back into one register, which again drives a chain
+  of 23 buffers (1.09 ns) and starts the worst path of that run, to
+  ``o_busy[1]`` (+0.459 ns, 29 cells). The layout takes the path and frame
+  modules one at a time, so there each copy drives only its own path.
 - G: the fail of a frame drops it from the pick of the frame that sends the
   next path unit request, and that pick steers the metrics and penalties
   into the metric adders. The request is picked from the frames' requests
@@ -3722,7 +3756,10 @@ hold most of the engine, each counted for both frames where it has one per
 frame. The areas are those of the standard cells, without the macros. The
 figures are from the engine run of the snapshot joined into the fth_top row
 above, which has no timing register F, G or H, so fth_pe_ptr is now about
-twice as large.
+twice as large. The fth_pe_leaf row is of the single module before its split
+into path and frame modules, and the engine has not been synthesized with the
+split. Synthesized alone and flat, the leaf gives 58,141 cells after the
+split and 56,809 before it.
 
 ================  =======  ==========  ========
 module            cells    area (um2)  share of
