@@ -3896,8 +3896,9 @@ where the unit or a submodule is still too large. The reduced sizes are the
 proof size of ``fth_pkg`` (list size 4, N = 16) and, for the load ports of
 fth_llr, a smaller window (``WINDOW``). fth_dma, at 40,685 cells, is taken
 whole. The engine's worst paths are taken at list size 8 in runs of their
-own modules: the metric update and split loop in ``fth_path``, the leaf
-statistics and eight-key sort in ``fth_pe_leaf``, the stage 7 and 8 macros
+own modules: the metric update and split loop in ``fth_path``, the sort, merge and
+running statistics of one path in ``fth_pe_leaf_path`` and the busy flags and
+rate-0 queues of the leaf in ``fth_pe_leaf_frame``, the stage 7 and 8 macros
 with their SECDED decoders in ``fth_pe_wide_mem``, stages 7 and 8 of the
 partial sums of a frame in ``fth_pe_psum_stage``, and the program queue,
 pointer table, sequencer and bit memory of a frame with the smaller modules
@@ -3909,6 +3910,10 @@ run                    stands for                   leaves out
 fth_ras                fth_ras                      nothing
 fth_csr                fth_csr                      nothing
 fth_dma                fth_dma                      nothing
+fth_pbch               fth_pbch                     nothing
+fth_llr_e1             fth_llr for one engine, its  the other three load ports
+                       19 macros and one load port  and their chain of read
+                                                    choices
 fth_llr_ingest         ingest of fth_llr            the rest of fth_llr
 fth_llr_stage          staging accumulator of       the rest of fth_llr
                        fth_llr, 3 register files
@@ -3918,11 +3923,17 @@ fth_llr_load_window4   the four load ports of       the other four words of each
 fth_llr_bank           one LLR sub-bank, its macro  the other 15 sub-banks
                        and SECDED                   (copies), the rest of fth_llr
 fth_path               fth_path, list size 8        nothing of fth_path
-fth_pe_leaf            fth_pe_leaf, list size 8     the rest of the engine
+fth_pe_leaf_path       one path of fth_pe_leaf:     the other seven paths
+                       input register, sort, sums,  (copies), fth_pe_leaf_frame,
+                       merge and running            the rest of the engine
+                       statistics, list size 8
+fth_pe_leaf_frame      busy flags, statistics       the eight paths of
+                       handshake and rate-0 queues  fth_pe_leaf, the rest of the
+                       of fth_pe_leaf, list size 8  engine
 fth_pe_wide_mem        stage 7 and 8 banks and      the rest of the engine
                        SECDED, list size 8
-fth_pe_psum_s8,        stage 8 or stage 7 of the    the other stages and the beat
-fth_pe_psum_s7         partial sums of one frame,   output select of fth_pe_psum,
+fth_pe_psum_s8 to      one stage of the             the other stages and the beat
+fth_pe_psum_s0         partial sums of one frame,   output select of fth_pe_psum,
                        list size 8                  the other frame, the rest of
                                                     the engine
 fth_pe_prog,           these modules of one         the other frame (a copy), the
@@ -3969,9 +3980,17 @@ fth_rm_queue
 These parts of the design are in no layout run at their shipped size and
 are timed only before placement:
 
-- The own logic of fth_llr: the input register (``fth_llr_skid``), the write
-  select and address multiplexers of the sub-banks and the ECC counters. The
-  fth_llr runs, with the bank run counted sixteen times, cover the rest.
+- The own logic of fth_llr (the input register ``fth_llr_skid``, the write
+  select and address multiplexers of the sub-banks and the ECC counters) at
+  four engines. ``fth_llr_e1`` (36,562 cells) holds it for one engine.
+- The own logic of fth_frz, fth_srch, fth_enc, fth_rm and fth_top, and
+  ``fth_top_cnt``. fth_frz for one engine is 76,128 cells (55,260 at the
+  proof size), fth_srch at the search proof size 48,489 (43,844 for one
+  engine), fth_enc 60,170 at any size, as no size of fth_pkg reaches it.
+  ``fth_top_cnt`` (380 cells) passes its outputs through gates from its
+  inputs, and in a run of its own those paths must be delayed by 0.1 of the
+  period to meet the port hold budget, which stops the flow's hold repair
+  at its buffer limit (RSZ-0060) in clock tree synthesis.
 - The load ports of fth_llr at the shipped window of eight words
   (``fth_llr_load``, 59,157 cells). The run ``fth_llr_load_window4``
   (41,882 cells, taken whole like fth_dma) keeps the four ports and their
@@ -3979,10 +3998,9 @@ are timed only before placement:
   eight, and its worst path has 34 cells of logic where the full window has
   41. The parameters of the load ports are the port count, the window and
   the words entered per cycle, and fewer ports would shorten that chain.
-- Stages 0 to 6 and the beat output select of the partial sums
-  (``fth_pe_psum``, 87,144 cells a frame). Stages 8 and 7 are runs of their
-  own (``fth_pe_psum_s8``, 40,740 cells, and ``fth_pe_psum_s7``, 25,936
-  cells). The worst path of the whole module, a select of 0.57 ns from
+- The beat output select of the partial sums (``fth_pe_psum``, 87,144
+  cells a frame). Every stage is a run of its own (``fth_pe_psum_s0`` to
+  ``fth_pe_psum_s8``, stage 8 with 40,740 cells and stage 7 with 25,936). The worst path of the whole module, a select of 0.57 ns from
   ``i_beat_chunk`` to ``o_beta`` (16 cells), passes one stage and then the
   output select, and its part in stage 8 is 12 cells deep. Should stage 8
   not fit a run, its sums can be split into the two halves of 128 bits by a
@@ -3997,10 +4015,11 @@ are timed only before placement:
 - The own logic of fth_pe (the frame selects, the path request pick and the
   result multiplexers), at any size.
 
-fth_pe_leaf is past 40,000 cells too. Its one submodule is a FIFO, it has no
-parameter, and the proof size would drop it to four paths, so it is laid out
-whole. A run of about 60,000 cells fits the memory of this machine only when
-it runs alone (about 14 GB in detailed routing).
+fth_pe_leaf is past 40,000 cells too (58,141 flat) and is laid out by its
+submodules. Each of its eight ``fth_pe_leaf_path`` instances keeps its own
+copy of the beat fields (frame, stage, chunk, first and valid), so the run of
+one path stands for all eight, and ``fth_pe_leaf_frame`` is the other run.
+fth_pe_leaf itself holds only the instances and their wiring.
 
 Every reduced run and every synthesis-only configuration is synthesized on
 its own before placement, with the port budget below, by ``make synth
@@ -4194,6 +4213,43 @@ fth_pe_bits     10,249  7,368.5    41.1 %  4       +0.610 ns  +0.073 ns  +1.489 
 fth_csr         25,648  3,619.0    41.9 %  0       +0.611 ns  +0.065 ns  +0.975 ns  +0.043 ns  0    28 min
 ==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  =========
 
+The fth_csr row is of the register block with four log ports, the default of
+the module. fth_top gives it three, and the run now sets ``LOG_PORTS 3``,
+which has not finished a layout yet. The rows of the first table were
+checked by the earlier form of ``syn/check_layout.py``, without the
+parasitic, ``check_setup`` and port-delay checks.
+
+The rows below are from ``make pnr DESIGN=<runs>`` on the current RTL and
+config, several runs side by side with two or three threads each on a
+loaded machine, and each passes every check of ``syn/check_layout.py``
+above. The leaf runs are of the split leaf.
+
+==================  ======  =========  ======  =========  =========  =========  =========  ===  =========
+run                 cells   area       util.   WC setup   WC hold    BC setup   BC hold    DRC  run time
+                            (um2)
+==================  ======  =========  ======  =========  =========  =========  =========  ===  =========
+fth_pe_ptr          27,371  3,058.1    38.9 %  +0.227 ns  +0.080 ns  +0.951 ns  +0.025 ns  0    2 h 2 min
+fth_crc_proof       19,444  2,364.0    40.0 %  +0.751 ns  +0.047 ns  +1.034 ns  +0.024 ns  0    69 min
+fth_enc_ins         15,933  2,059.7    41.4 %  +1.306 ns  +0.050 ns  +1.619 ns  +0.027 ns  0    37 min
+fth_pe_psum_s6      13,156  1,577.4    42.1 %  +0.486 ns  +0.052 ns  +0.854 ns  +0.016 ns  0    77 min
+fth_frz_walk        11,206  1,366.1    41.5 %  +0.807 ns  +0.041 ns  +1.433 ns  +0.012 ns  0    42 min
+fth_pe_psum_s5      8,648   961.4      45.0 %  +0.673 ns  +0.067 ns  +0.974 ns  +0.010 ns  0    60 min
+fth_pe_leaf_frame   8,194   1,211.8    39.8 %  +1.036 ns  +0.048 ns  +1.420 ns  +0.026 ns  0    44 min
+fth_pe_leaf_path    7,069   858.9      43.1 %  +0.281 ns  +0.058 ns  +1.229 ns  +0.008 ns  0    36 min
+fth_pe_psum_s4      4,431   513.7      44.7 %  +0.852 ns  +0.059 ns  +1.049 ns  +0.020 ns  0    18 min
+fth_pe_psum_s3      2,611   287.6      45.3 %  +0.976 ns  +0.055 ns  +1.149 ns  +0.018 ns  0    16 min
+fth_pe_psum_s2      1,683   172.2      44.1 %  +1.178 ns  +0.053 ns  +1.242 ns  +0.016 ns  0    8 min
+fth_pe_psum_s1      1,208   118.2      43.1 %  +1.183 ns  +0.053 ns  +1.245 ns  +0.019 ns  0    6 min
+fth_pe_psum_s0      847     82.9       41.8 %  +1.483 ns  +0.080 ns  +1.729 ns  +0.017 ns  0    6 min
+==================  ======  =========  ======  =========  =========  =========  =========  ===  =========
+
+The worst setup path of fth_pe_ptr runs from ``i_remap_anc`` to a slot
+reference count at WC, and that of fth_pe_leaf_path from ``s1_first_r`` into
+the statistics register. Peak memory was 7.9 GB for fth_pe_ptr, 7.1 GB for
+fth_crc_proof, 5.2 GB for fth_enc_ins and 1.2 to 4.5 GB for the others.
+Detailed routing took most of every run, at about 7.5 core-minutes per
+thousand cells.
+
 ==============  ==========================================  ==========================================
 run             worst setup path                            worst hold path at WC
 ==============  ==========================================  ==========================================
@@ -4241,35 +4297,25 @@ fth_csr         the ERRLOG_POP write from ``i_paddr`` to    ``i_slog_status`` in
   macro write data reach the buffer limit of the repair in clock tree
   synthesis, which stops the flow.
 
-These runs have not finished and have no figures of the routed design:
+These runs of ``LAYOUT_RUNS`` have no passing layout of the current RTL and
+config, so plain ``make pnr`` does not pass yet:
 
-- ``fth_pe_leaf`` ran twice, on the RTL of its synthesis row above and under
-  the earlier port constraints, and is listed as a miss. Both runs reached
-  detailed routing, which needs about 14 GB here. One was stopped by hand
-  halfway through the first pass on a loaded machine, and the kernel ended
-  the other for lack of memory at 20 % of the first pass. After global
-  routing and its repairs the better run met setup with +0.006 ns (16
-  endpoints on the leaf keys and statistics failed by up to 0.045 ns before
-  the repair) and hold with +0.048 ns, with 64,017 cells in 7,682 um2 at
-  43 % utilization, 4,180 of them hold buffers from clock tree synthesis.
-  The leaf sort therefore has no DRC count or corner report.
-- ``fth_crc_buf`` ran twice under the earlier port constraints and is listed
-  as a miss. Both runs were stopped by hand in detailed routing to free
-  memory for the gate-level tests. After global routing the better run met
-  setup and hold (+0.936 ns and +0.024 ns over both corners, 17,947 cells in
-  2,130 um2, 39.7 % utilization). Both left more violations in the first
-  passes of detailed routing than other runs of its size (6,231 at 60 % of
-  the first pass, about 9,000 in the second pass), and neither has a DRC
-  count or corner report.
-- ``fth_pe_ptr`` and ``fth_dma`` have had one start each, and
-  ``fth_enc_ins`` two, the first ended by the kernel for lack of memory.
-  None of them finished.
+- ``fth_dma`` (40,685 cells) and ``fth_enc_xform`` were ended by the kernel
+  for lack of memory in detailed routing, at 14.0 GB and after 1 h 22 min
+  for fth_dma, each beside other runs.
+- ``fth_csr`` at three log ports, ``fth_pbch``, ``fth_crc_buf`` (now on a
+  core sized at 30 %), ``fth_pe_decide`` and ``fth_pe_array`` were started
+  and then stopped before they finished, to free the machine.
+- ``fth_llr_load_window4`` is a reduced run that shortens the failing path
+  of the load ports, so it cannot stand for them. The load ports at their
+  shipped window still fail setup before placement in a run of their own
+  (see "fth_llr"), and no RTL change for that path has landed.
+- ``fth_llr_e1``, ``fth_pe_wide_mem``, ``fth_pe_psum_s8``,
+  ``fth_pe_psum_s7``, ``fth_pe_frame_proof``, ``fth_pe_core_proof``, the
+  submodules of fth_frz but ``fth_frz_walk``, of fth_srch, and of fth_rm
+  but its drain and output job queue, and ``fth_enc_xform`` have not
+  finished a run under the current constraints.
 
-The runs of ``fth_pe_wide_mem``, ``fth_pe_psum_s8``, ``fth_pe_psum_s7``,
-``fth_crc_proof``, ``fth_pe_frame_proof``, ``fth_pe_core_proof``,
-``fth_llr_load_window4``, ``fth_pe_decide``, ``fth_pe_array``,
-``fth_enc_xform``, of the submodules of fth_frz and fth_srch, and of the
-submodules of fth_rm other than ``fth_rm_drain`` and its output job queue
-(``fth_rm_queue``) have not been started. A
-run of 25,000 to 30,000 cells needs 9 to 10 GB in detailed routing, and only
-one such run fits beside other work on this machine.
+The earlier leaf runs of the whole fth_pe_leaf never finished (about 14 GB
+in detailed routing), which is why the leaf is now laid out by its
+submodules.
