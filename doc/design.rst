@@ -4313,8 +4313,8 @@ config, so plain ``make pnr`` does not pass yet:
 - ``fth_llr_e1``, ``fth_pe_wide_mem``, ``fth_pe_psum_s8``,
   ``fth_pe_psum_s7``, ``fth_pe_frame_proof``, ``fth_pe_core_proof``, the
   submodules of fth_frz but ``fth_frz_walk``, of fth_srch, and of fth_rm
-  but its drain and output job queue, and ``fth_enc_xform`` have not
-  finished a run under the current constraints.
+  but its drain and output job queue have not finished a run under the
+  current constraints.
 
 The earlier leaf runs of the whole fth_pe_leaf never finished (about 14 GB
 in detailed routing), which is why the leaf is now laid out by its

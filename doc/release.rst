@@ -97,9 +97,10 @@ make target                    CI     last result
                                       placement, fth_top with four engines
                                       on the current RTL included
                                       (+0.095 ns, 3,565,489 cells)
-``make pnr``                   no     fourteen runs pass under the current
-                                      port constraints, the others have not
-                                      finished (see Known issues)
+``make pnr``                   no     FAILS: 27 runs passed, fourteen of them
+                                      before the leaf split, and the others
+                                      of ``LAYOUT_RUNS`` have not passed (see
+                                      Known issues)
 ``make netlist-reset``         no     passed on the ``fth_top_e1`` netlist of
                                       the current RTL (3,072 cycles,
                                       SCRUB_BUSY 0 at cycle 2,053, 527 s), and
@@ -142,9 +143,12 @@ make target                     result
                                 +1.202 ns, fth_pe +0.095 ns and fth_top
                                 with four engines +0.095 ns, all at WC, and
                                 the ``fth_top_e1`` netlist
-``make pnr``                    fth_rm_drain and fth_rm_queue pass
-                                (Fathom-SCL design notes, "Results" under
-                                "Layout")
+``make pnr``                    thirteen runs pass on the current RTL,
+                                the split leaf included (Fathom-SCL design
+                                notes, "Results" under "Layout")
+``make test-top_*``             the six top-level groups pass on seed 1
+                                with the split leaf, as do test-engine,
+                                test-engine_proof, test-crc and lint
 ``make netlist-reset``          passed on the ``fth_top_e1`` netlist of the
                                 current RTL
 ``make netlist-test``           FAILED on the same netlist, first X at cycle
@@ -270,36 +274,30 @@ full-chip layout. The engine's own layout runs cover its parts only
 Layout
 ~~~~~~
 
-Layout (``make pnr``) is unfinished. Fourteen runs pass under the
-constraints of this release, whose minimum output delay of -0.05 of the
-period makes each run hold its outputs for the 130 ps that its neighbours'
-inputs assume (Fathom-SCL design notes, "Port budget" and "Results" under
-"Layout"). The leaf statistics and eight-key sort (``fth_pe_leaf``, 56,809
-cells at list size 8) ran twice and both runs reached detailed routing with
-setup and hold met after global routing (best +0.006 ns setup and +0.048 ns
-hold at WC, 64,017 cells, 43 % utilization), but neither finished, for load
-and then memory, so the leaf sort has no DRC count or corner report.
-fth_crc_buf ran twice and both runs were stopped in detailed routing to free
-memory (best after global routing +0.936 ns setup and +0.024 ns hold). We
-list both as misses. fth_dma and fth_pe_ptr have had one start each and did
-not finish. The runs of fth_pe_wide_mem, the partial-sum stages 7 and 8,
-fth_crc_proof, the proof-size frame and core, the fth_llr load ports, the
-engine's decide and array modules and the submodules of fth_frz, fth_srch,
-fth_rm and fth_enc but the rate matcher's drain and output job queue and
-the CRC attach have never finished. A run of 25,000 to 30,000 cells needs 9 to 10 GB in detailed
-routing, and only one such run fits beside other work here. The new unit
-fth_pbch (12,875 cells before placement) has no layout run either.
+Layout (``make pnr``) is unfinished, and plain ``make pnr``, which takes
+every run of ``LAYOUT_RUNS``, does not pass. Fourteen runs passed under the
+constraints of this release on the RTL before the leaf split (fth_csr with
+four log ports, not the three of fth_top), and thirteen more pass on the
+current RTL, among them the split leaf sort (``fth_pe_leaf_path`` and
+``fth_pe_leaf_frame``), every partial-sum stage from 0 to 6 and the pointer
+table of a frame (Fathom-SCL design notes, "Results" under "Layout"). The
+leaf is now laid out by its submodules, because the whole module never
+finished a run. fth_dma and fth_enc_xform were ended by the kernel for lack
+of memory, fth_csr at three log ports, fth_pbch, fth_crc_buf, the decide and
+array modules were stopped unfinished, and the other runs named there have
+not finished. Detailed routing takes about 7.5 core-minutes per thousand
+cells here, so the whole list needs several hours of the machine.
 
 Some logic has no layout run at its shipped size. The load ports of fth_llr
-(60,791 cells) are laid out with a window of four words, which shortens
-their worst path from 41 to 34 cells of logic. Of the partial sums of a
-frame (``fth_pe_psum``, 87,144 cells), stages 8 and 7 have runs at list size
-8 (``fth_pe_psum_s8`` with 40,740 cells and ``fth_pe_psum_s7`` with 25,936
-cells before placement, not yet laid out), while stages 0 to 6 and the beat
-output select have none. At list size 8 the stage 0 to 6 LLR flops and the
-own logic of fth_pe_core and fth_crc are laid out at the proof size only,
-and the own logic of fth_pe and of fth_llr in no run at all. All of it is
-timed before placement (``make synth``).
+(60,791 cells) have only a run with a window of four words, which shortens
+their worst path from 41 to 34 cells of logic and so cannot stand for
+them. Stages 7 and 8 of the partial sums have runs that have not finished,
+and the beat output select of fth_pe_psum has none. At list size 8 the stage
+0 to 6 LLR flops and the own logic of fth_pe_core and fth_crc are laid out
+at the proof size only. The own logic of fth_pe, fth_frz, fth_srch, fth_enc,
+fth_rm and fth_top, with the event counters of fth_top, is in no run, and
+that of fth_llr only in a run for one engine that has not finished. All of
+it is timed before placement (``make synth``).
 
 The load ports of fth_llr at their shipped window fail setup by 0.021 ns
 before placement in a run of their own (``make synth DESIGN=fth_llr_load``,

@@ -63,7 +63,7 @@ sources and the review findings are the other documents of `doc/`.
 | `make mutants` | yes | the 34 mutants of `dv/mutants/mutants.tsv` (`make mutants-ci` in CI) |
 | `make formal-srch-batch`, `make formal-srch-faults` | no | the batch cover task and the planted faults of the search checks |
 | `make synth DESIGN=<unit>` | no | synthesis and timing before placement (fth_top as `DESIGN="fth_pe fth_top"`) |
-| `make pnr DESIGN=<run>` | no | placement and routing of a run of `syn/config.mk` |
+| `make pnr` | no | placement and routing of every run of `LAYOUT_RUNS` in `syn/config.mk`, side by side within the free memory (`DESIGN=<runs>` for some) |
 | `make netlist-reset`, `make netlist-test` | no | the `fth_top_e1` netlist in Icarus, from reset and by replay of `net_smoke` |
 | `make netlist-rtl` | no | both gate-level benches on the one-engine RTL |
 | `make netlist-random` | no | the replay in Verilator from random flop and macro values |
@@ -114,12 +114,17 @@ seed 1.
 | noise-only hypotheses reported as a valid DCI at the shipped thresholds, on the model | at most 1 of 200,000 | 2 of 1,000,000, 200,000 at each of AL 1, 2, 4, 8 and 16 (3.8 expected from the final-path metrics, 0.76 per 200,000) | `make accuracy` |
 
 The synthesis figures of every unit are in the Fathom-SCL design notes
-("Synthesis"). Fourteen layout runs pass under the constraints of this
-release, each with every net routed, no router DRC violation and positive
-setup and hold slack at WC and BC (`make pnr DESIGN=<run>`). Every run
-checks that its outputs hold for the 0.05 of the period that its neighbours'
-inputs assume. The design notes ("Layout") list the runs and the runs that
-have not finished.
+("Synthesis"). The block is laid out unit by unit. A unit of up to about
+40,000 cells is a run of its own, and a larger one is laid out by its
+submodules, each a run, or at a reduced size (the proof size of `fth_pkg`,
+or fewer engines), from the one config and SDC. The design notes ("Layout",
+"Runs") list every run, what it stands for and what no run covers yet. Each
+run must have every net routed, no router DRC violation, parasitics on every
+driven net, clean timing checks, both delays on every port and no negative
+setup or hold slack at WC and BC. 27 runs have passed, 13 of them on the
+current RTL, but plain `make pnr` does not pass yet, because several runs
+of the list have not finished (Fathom-SCL design notes, "Results" under
+"Layout").
 
 ### Gate-level tests
 
@@ -155,9 +160,11 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
   +0.095 ns, and 1,988 endpoints had less than 0.3 ns, 1,948 of them inside
   the engines (`make synth DESIGN="fth_pe fth_top"`, on the current RTL). A
   timing margin, neither fault nor hang.
-- Layout is unfinished (`make pnr`). Fourteen runs pass, the leaf sort and
-  fth_crc_buf are misses after two attempts each, and some logic has no
-  finished run at its shipped size. Neither fault nor hang.
+- Layout is unfinished: plain `make pnr` does not pass. fth_dma and
+  fth_enc_xform ran out of memory beside other runs, several runs have not
+  finished, the load ports of fth_llr have only a reduced run that shortens
+  their failing path, and the own logic of several units is in no run.
+  Neither fault nor hang.
 - No load time bound of fth_llr is derived from its latest-first read order,
   a miss after one attempt. Every load is held to the 61-cycle budget in
   every simulation, and the worst found is 43 cycles (`make test-llr`). A
