@@ -387,8 +387,9 @@ formal-srch-faults:
 	bash dv/formal/srch_faults.sh $(BUILD)/srch_faults
 
 # LAYOUT
-# DESIGN names runs of syn/config.mk, taken in turn from synthesis to the
-# routed design and checked at both corners by syn/check_layout.py.
+# Every run of LAYOUT_RUNS in syn/config.mk, or the runs named in DESIGN,
+# each from synthesis to the routed design and checked at both corners by
+# syn/check_layout.py. Runs go side by side within the free memory.
 .PHONY: pnr
 pnr:
 	bash syn/pnr.sh $(BUILD)/pnr $(DESIGN)

@@ -3598,7 +3598,8 @@ The rows were measured on these RTL versions:
   DESIGN=fth_llr_load``, 60,791 cells) fail setup by 0.021 ns on 120
   endpoints, all from ``i_wr_next``, because of the port budget of a run of
   their own. The whole unit meets on the same paths.
-- fth_csr with PRDATA and PSLVERR on flops. Its worst path is an
+- fth_csr with PRDATA and PSLVERR on flops, at the four log ports of its
+  default rather than the three that fth_top gives it. Its worst path is an
   ERRLOG_POP write, which frees a log slot in the same cycle and so reaches
   the grant of the error ports.
 - fth_pe on the RTL before the split of fth_pe_leaf into path and frame
