@@ -4215,8 +4215,8 @@ fth_csr         25,648  3,619.0    41.9 %  0       +0.611 ns  +0.065 ns  +0.975 
 ==============  ======  =========  ======  ======  =========  =========  =========  =========  ===  =========
 
 The fth_csr row is of the register block with four log ports, the default of
-the module. fth_top gives it three, and the run now sets ``LOG_PORTS 3``,
-which has not finished a layout yet. The rows of the first table were
+the module. fth_top gives it three, and the run now sets ``LOG_PORTS 3``
+(its row is in the table below). The rows of the first table were
 checked by the earlier form of ``syn/check_layout.py``, without the
 parasitic, ``check_setup`` and port-delay checks.
 
@@ -4229,6 +4229,7 @@ above. The leaf runs are of the split leaf.
 run                 cells   area       util.   WC setup   WC hold    BC setup   BC hold    DRC  run time
                             (um2)
 ==================  ======  =========  ======  =========  =========  =========  =========  ===  =========
+fth_csr             25,443  3,591.9    41.8 %  +0.549 ns  +0.065 ns  +0.949 ns  +0.046 ns  0    97 min
 fth_pe_ptr          27,371  3,058.1    38.9 %  +0.227 ns  +0.080 ns  +0.951 ns  +0.025 ns  0    2 h 2 min
 fth_crc_proof       19,444  2,364.0    40.0 %  +0.751 ns  +0.047 ns  +1.034 ns  +0.024 ns  0    69 min
 fth_enc_ins         15,933  2,059.7    41.4 %  +1.306 ns  +0.050 ns  +1.619 ns  +0.027 ns  0    37 min
@@ -4245,8 +4246,9 @@ fth_pe_psum_s0      847     82.9       41.8 %  +1.483 ns  +0.080 ns  +1.729 ns  
 ==================  ======  =========  ======  =========  =========  =========  =========  ===  =========
 
 The worst setup path of fth_pe_ptr runs from ``i_remap_anc`` to a slot
-reference count at WC, and that of fth_pe_leaf_path from ``s1_first_r`` into
-the statistics register. Peak memory was 7.9 GB for fth_pe_ptr, 7.1 GB for
+reference count at WC, that of fth_csr from ``i_paddr`` to
+``o_log_ready`` (the ERRLOG_POP write, as before), and that of fth_pe_leaf_path from ``s1_first_r`` into
+the statistics register. Peak memory was 8.1 GB for fth_csr, 7.9 GB for fth_pe_ptr, 7.1 GB for
 fth_crc_proof, 5.2 GB for fth_enc_ins and 1.2 to 4.5 GB for the others.
 Detailed routing took most of every run, at about 7.5 core-minutes per
 thousand cells.
@@ -4304,7 +4306,7 @@ config, so plain ``make pnr`` does not pass yet:
 - ``fth_dma`` (40,685 cells) and ``fth_enc_xform`` were ended by the kernel
   for lack of memory in detailed routing, at 14.0 GB and after 1 h 22 min
   for fth_dma, each beside other runs.
-- ``fth_csr`` at three log ports, ``fth_pbch``, ``fth_crc_buf`` (now on a
+- ``fth_pbch``, ``fth_crc_buf`` (now on a
   core sized at 30 %), ``fth_pe_decide`` and ``fth_pe_array`` were started
   and then stopped before they finished, to free the machine.
 - ``fth_llr_load_window4`` is a reduced run that shortens the failing path

@@ -97,7 +97,7 @@ make target                    CI     last result
                                       placement, fth_top with four engines
                                       on the current RTL included
                                       (+0.095 ns, 3,565,489 cells)
-``make pnr``                   no     FAILS: 27 runs passed, fourteen of them
+``make pnr``                   no     FAILS: 28 runs passed, fourteen of them
                                       before the leaf split, and the others
                                       of ``LAYOUT_RUNS`` have not passed (see
                                       Known issues)
@@ -143,7 +143,7 @@ make target                     result
                                 +1.202 ns, fth_pe +0.095 ns and fth_top
                                 with four engines +0.095 ns, all at WC, and
                                 the ``fth_top_e1`` netlist
-``make pnr``                    thirteen runs pass on the current RTL,
+``make pnr``                    fourteen runs pass on the current RTL,
                                 the split leaf included (Fathom-SCL design
                                 notes, "Results" under "Layout")
 ``make test-top_*``             the six top-level groups pass on seed 1
@@ -276,14 +276,14 @@ Layout
 
 Layout (``make pnr``) is unfinished, and plain ``make pnr``, which takes
 every run of ``LAYOUT_RUNS``, does not pass. Fourteen runs passed under the
-constraints of this release on the RTL before the leaf split (fth_csr with
-four log ports, not the three of fth_top), and thirteen more pass on the
-current RTL, among them the split leaf sort (``fth_pe_leaf_path`` and
+constraints of this release on the RTL before the leaf split, and fourteen
+more pass on the current RTL under stricter checks, fth_csr at the three log
+ports of fth_top included, among them the split leaf sort (``fth_pe_leaf_path`` and
 ``fth_pe_leaf_frame``), every partial-sum stage from 0 to 6 and the pointer
 table of a frame (Fathom-SCL design notes, "Results" under "Layout"). The
 leaf is now laid out by its submodules, because the whole module never
 finished a run. fth_dma and fth_enc_xform were ended by the kernel for lack
-of memory, fth_csr at three log ports, fth_pbch, fth_crc_buf, the decide and
+of memory, fth_pbch, fth_crc_buf, the decide and
 array modules were stopped unfinished, and the other runs named there have
 not finished. Detailed routing takes about 7.5 core-minutes per thousand
 cells here, so the whole list needs several hours of the machine.
