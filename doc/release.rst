@@ -97,8 +97,8 @@ make target                    CI     last result
                                       placement, fth_top with four engines
                                       on the current RTL included
                                       (+0.095 ns, 3,565,489 cells)
-``make pnr``                   no     FAILS: 28 runs passed, fourteen of them
-                                      before the leaf split, and the others
+``make pnr``                   no     FAILS: 27 runs passed, thirteen of them
+                                      in earlier rounds, and the others
                                       of ``LAYOUT_RUNS`` have not passed (see
                                       Known issues)
 ``make netlist-reset``         no     passed on the ``fth_top_e1`` netlist of
@@ -275,10 +275,10 @@ Layout
 ~~~~~~
 
 Layout (``make pnr``) is unfinished, and plain ``make pnr``, which takes
-every run of ``LAYOUT_RUNS``, does not pass. Fourteen runs passed under the
-constraints of this release on the RTL before the leaf split, and fourteen
-more pass on the current RTL under stricter checks, fth_csr at the three log
-ports of fth_top included, among them the split leaf sort (``fth_pe_leaf_path`` and
+every run of ``LAYOUT_RUNS``, does not pass. 27 runs pass. Thirteen passed in earlier rounds, under the constraints of
+this release on RTL that the leaf split does not touch, and fourteen pass on
+the current RTL under the stricter checks, fth_csr at the three log ports of
+fth_top included, among them the split leaf sort (``fth_pe_leaf_path`` and
 ``fth_pe_leaf_frame``), every partial-sum stage from 0 to 6 and the pointer
 table of a frame (Fathom-SCL design notes, "Results" under "Layout"). The
 leaf is now laid out by its submodules, because the whole module never

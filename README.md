@@ -121,8 +121,8 @@ or fewer engines), from the one config and SDC. The design notes ("Layout",
 "Runs") list every run, what it stands for and what no run covers yet. Each
 run must have every net routed, no router DRC violation, parasitics on every
 driven net, clean timing checks, both delays on every port and no negative
-setup or hold slack at WC and BC. 28 runs have passed, 14 of them on the
-current RTL, but plain `make pnr` does not pass yet, because several runs
+setup or hold slack at WC and BC. 27 runs pass, 14 of them on the current
+RTL with every check above, but plain `make pnr` does not pass yet, because several runs
 of the list have not finished (Fathom-SCL design notes, "Results" under
 "Layout").
 
