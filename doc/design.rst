@@ -3795,7 +3795,10 @@ again with both corners (``syn/layout_report.tcl``) and is checked by
 ``syn/check_layout.py``. Its lines go to ``build/pnr/<run>.pnr.log``, which
 the target prints when the run ends. The target is kept out of CI. It fails
 if any run fails its flow, its corner report or its check, or stops at its
-time limit (``<run>_LAYOUT_LIMIT``, 240 minutes unless set).
+time limit (``<run>_LAYOUT_LIMIT``, 240 minutes unless set). Plain ``make
+pnr`` also fails, by name, on every part of ``LAYOUT_UNCOVERED`` in the
+config, the logic that no run of the list stands for (see "Runs"). It names
+them when it starts and again after its runs end.
 
 Runs go side by side. Each run has an expected peak memory
 (``<run>_LAYOUT_GB``, 6 GB unless set, nearly all of it in detailed
@@ -3909,6 +3912,7 @@ of the engine, each in a run of its own.
 run                    stands for                   leaves out
 =====================  ===========================  ==============================
 fth_ras                fth_ras                      nothing
+fth_top_cnt            fth_top_cnt                  nothing
 fth_csr                fth_csr                      nothing
 fth_dma                fth_dma                      nothing
 fth_pbch               fth_pbch                     nothing
@@ -3918,9 +3922,6 @@ fth_llr_e1             fth_llr for one engine, its  the other three load ports
 fth_llr_ingest         ingest of fth_llr            the rest of fth_llr
 fth_llr_stage          staging accumulator of       the rest of fth_llr
                        fth_llr, 3 register files
-fth_llr_load_window4   the four load ports of       the other four words of each
-                       fth_llr with a window of     window, the rest of fth_llr
-                       four words
 fth_llr_bank           one LLR sub-bank, its macro  the other 15 sub-banks
                        and SECDED                   (copies), the rest of fth_llr
 fth_path               fth_path, list size 8        nothing of fth_path
@@ -3979,28 +3980,26 @@ fth_rm_queue
 =====================  ===========================  ==============================
 
 These parts of the design are in no layout run at their shipped size and
-are timed only before placement:
+are timed only before placement. Each is a name of ``LAYOUT_UNCOVERED``,
+given here in parentheses, and plain ``make pnr`` fails on it:
 
 - The own logic of fth_llr (the input register ``fth_llr_skid``, the write
   select and address multiplexers of the sub-banks and the ECC counters) at
-  four engines. ``fth_llr_e1`` (36,562 cells) holds it for one engine.
-- The own logic of fth_frz, fth_srch, fth_enc, fth_rm and fth_top, and
-  ``fth_top_cnt``. fth_frz for one engine is 76,128 cells (55,260 at the
+  four engines (``fth_llr_own``). ``fth_llr_e1`` (36,562 cells) holds it for one engine.
+- The own logic of fth_frz, fth_srch, fth_enc, fth_rm and fth_top
+  (``fth_frz_own``, ``fth_srch_own``, ``fth_enc_own``, ``fth_rm_own``,
+  ``fth_top_own``). fth_frz for one engine is 76,128 cells (55,260 at the
   proof size), fth_srch at the search proof size 48,489 (43,844 for one
   engine), fth_enc 60,170 at any size, as no size of fth_pkg reaches it.
-  ``fth_top_cnt`` (380 cells) passes its outputs through gates from its
-  inputs, and in a run of its own those paths must be delayed by 0.1 of the
-  period to meet the port hold budget, which stops the flow's hold repair
-  at its buffer limit (RSZ-0060) in clock tree synthesis.
 - The load ports of fth_llr at the shipped window of eight words
-  (``fth_llr_load``, 59,157 cells). The run ``fth_llr_load_window4``
-  (41,882 cells, taken whole like fth_dma) keeps the four ports and their
+  (``fth_llr_load``, 59,157 cells, ``fth_llr_load_w8``). The configuration
+  ``fth_llr_load_window4`` (41,882 cells) keeps the four ports and their
   chain of read choices, but each choice looks at four words instead of
   eight, and its worst path has 34 cells of logic where the full window has
-  41. The parameters of the load ports are the port count, the window and
+  41, so it is not a run of the list. The parameters of the load ports are the port count, the window and
   the words entered per cycle, and fewer ports would shorten that chain.
 - The beat output select of the partial sums (``fth_pe_psum``, 87,144
-  cells a frame). Every stage is a run of its own (``fth_pe_psum_s0`` to
+  cells a frame, ``fth_pe_psum_select``). Every stage is a run of its own (``fth_pe_psum_s0`` to
   ``fth_pe_psum_s8``, stage 8 with 40,740 cells and stage 7 with 25,936). The worst path of the whole module, a select of 0.57 ns from
   ``i_beat_chunk`` to ``o_beta`` (16 cells), passes one stage and then the
   output select, and its part in stage 8 is 12 cells deep. Should stage 8
@@ -4009,12 +4008,13 @@ are timed only before placement:
   because a beat reads and writes a chunk of one half only.
 - At list size 8, the stage 0 to 6 LLR flops (``fth_pe_llr_mem``, about
   90,000 cells a frame) and the own logic of ``fth_pe_core`` and of
-  ``fth_crc`` (56,039 and 44,795 cells in "Engine cells by module"). They
+  ``fth_crc`` (56,039 and 44,795 cells in "Engine cells by module",
+  ``fth_pe_llr_mem_l8``, ``fth_pe_core_l8`` and ``fth_crc_l8``). They
   are laid out at the proof size only, by ``fth_pe_frame_proof``,
   ``fth_pe_core_proof`` and ``fth_crc_proof``, which stand for
   ``fth_pe_proof`` (95,053 cells).
 - The own logic of fth_pe (the frame selects, the path request pick and the
-  result multiplexers), at any size.
+  result multiplexers), at any size (``fth_pe_own``).
 
 fth_pe_leaf is past 40,000 cells too (58,141 flat) and is laid out by its
 submodules. Each of its eight ``fth_pe_leaf_path`` instances keeps its own

@@ -95,19 +95,25 @@ make target                    CI     last result
                                       the take proof shows equivalent
 ``make synth``                 no     every unit met 384 MHz at WC before
                                       placement, fth_top with four engines
-                                      on the current RTL included
-                                      (+0.095 ns, 3,565,489 cells)
+                                      included (+0.095 ns, 3,565,489
+                                      cells), on the RTL before the split of
+                                      fth_pe_leaf into path and frame
+                                      modules
 ``make pnr``                   no     FAILS: 27 runs passed, thirteen of them
                                       in earlier rounds, and the others
                                       of ``LAYOUT_RUNS`` have not passed (see
                                       Known issues)
 ``make netlist-reset``         no     passed on the ``fth_top_e1`` netlist of
-                                      the current RTL (3,072 cycles,
+                                      the RTL before the split of
+                                      fth_pe_leaf into path and frame
+                                      modules (3,072 cycles,
                                       SCRUB_BUSY 0 at cycle 2,053, 527 s), and
                                       on that of the RTL before the two X
                                       changes
 ``make netlist-test``          no     FAILED on the ``fth_top_e1`` netlist of
-                                      the current RTL and on that of the RTL
+                                      the RTL before the split of
+                                      fth_pe_leaf into path and frame
+                                      modules and on that of the RTL
                                       before the two X changes (see Known
                                       issues)
 ``make netlist-rtl``           no     passed on the RTL before the engine's head
@@ -139,20 +145,12 @@ make target                     result
                                 enc_abort_wait on seeds 1 to 3,
                                 enc_status_chain also with one engine
 ``make test-enc``               passed on seeds 1 and 2
-``make synth``                  fth_enc +1.140 ns, fth_rm +0.749 ns, fth_ras
-                                +1.202 ns, fth_pe +0.095 ns and fth_top
-                                with four engines +0.095 ns, all at WC, and
-                                the ``fth_top_e1`` netlist
 ``make pnr``                    fourteen runs pass on the current RTL,
                                 the split leaf included (Fathom-SCL design
                                 notes, "Results" under "Layout")
 ``make test-top_*``             the six top-level groups pass on seed 1
                                 with the split leaf, as do test-engine,
                                 test-engine_proof, test-crc and lint
-``make netlist-reset``          passed on the ``fth_top_e1`` netlist of the
-                                current RTL
-``make netlist-test``           FAILED on the same netlist, first X at cycle
-                                2,128 (see Known issues)
 ==============================  ============================================
 
 The figures of each run are in the README ("Measured results") and in the
@@ -214,7 +212,8 @@ lane's data unless the head word is live. ``make test-engine`` and ``make
 test-crc`` pass after the change (Fathom-SCL verification, "Gate-level
 tests").
 
-The replay on the netlist of the current RTL (``make synth
+The replay on the netlist of the RTL before the split of fth_pe_leaf into
+path and frame modules (``make synth
 DESIGN=fth_top_e1 SYNTH_TIMING=0``) fails earlier and elsewhere. LLR TREADY
 is X from cycle 2,128, AWVALID from 2,129 and WVALID from 2,130, where the
 RTL has known values, with 5,314 mismatches in 3,889 compared cycles (641 s
@@ -260,7 +259,8 @@ Engine timing margin
 
 fth_top with four engines met 384 MHz at WC before placement with
 +0.095 ns and no failing endpoint (``make synth DESIGN="fth_pe fth_top"``,
-3,565,489 cells, 120 macros), on the current RTL. Of its 1,988 endpoints
+3,565,489 cells, 120 macros), on the RTL before the split of fth_pe_leaf
+into path and frame modules. Of its 1,988 endpoints
 under 0.3 ns, 1,948 lie inside the engines, 487 in each. Most end at the
 slot reference counts of fth_pe_ptr and start at the ancestor register of
 fth_path, and the rest end at stage LLR chunk flops and at the write data

@@ -1625,7 +1625,8 @@ The last replayed netlist was made from the RTL with the entries of the
 program word queue cleared at reset, before the two X changes of "Tracing
 the X" (``make synth DESIGN=fth_pe`` and ``make synth DESIGN=fth_top_e1
 SYNTH_TIMING=0``). The latest netlist (``make synth DESIGN=fth_top_e1
-SYNTH_TIMING=0``, 21 min 36 s), of the current RTL, has been run once in
+SYNTH_TIMING=0``, 21 min 36 s), of the RTL before the split of
+fth_pe_leaf into path and frame modules, has been run once in
 each bench.
 
 ======================  ====================  ==================================

@@ -86,10 +86,6 @@ fth_crc_buf_LIST := rtl/fth_path_crc.f
 fth_llr_ingest_LIST := rtl/fth_llr.f
 fth_llr_stage_LIST := rtl/fth_llr.f
 fth_llr_stage_MACROS := fakeregfile_32x46
-# The load ports with a window of four words in place of eight
-fth_llr_load_window4_LIST := rtl/fth_llr.f
-fth_llr_load_window4_TOP := fth_llr_load
-fth_llr_load_window4_PARAMS := WINDOW 4
 # One of the sixteen LLR sub-banks, the RAM wrapper at the parameters that
 # fth_llr gives it. The macro name reaches slang as a string literal.
 fth_llr_bank_LIST := rtl/fth_llr.f
@@ -185,6 +181,11 @@ fth_pe_proof_DEFINES := -D FTH_PROOF_SIZE
 fth_pe_proof_MACROS := fakeram7_64x256
 fth_pe_psum_LIST := rtl/fth_engine.f
 fth_llr_load_LIST := rtl/fth_llr.f
+# The load ports with a window of four words in place of eight, which
+# shortens their worst path and so stands for no part of the layout
+fth_llr_load_window4_LIST := rtl/fth_llr.f
+fth_llr_load_window4_TOP := fth_llr_load
+fth_llr_load_window4_PARAMS := WINDOW 4
 
 ifeq ($(strip $($(DESIGN)_LIST)),)
   $(error DESIGN must name a unit of syn/config.mk, got '$(DESIGN)')
@@ -235,7 +236,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # of earlier runs, rounded up, or for a run that has not finished, the peak
 # of a run of about its size.
 LAYOUT_RUNS := fth_ras fth_csr fth_dma fth_pbch fth_path \
-  fth_llr_ingest fth_llr_stage fth_llr_load_window4 fth_llr_bank \
+  fth_llr_ingest fth_llr_stage fth_llr_bank \
   fth_llr_e1 \
   fth_pe_leaf_path fth_pe_leaf_frame fth_pe_wide_mem fth_pe_psum_s8 fth_pe_psum_s7 fth_pe_psum_s6 fth_pe_psum_s5 \
   fth_pe_psum_s4 fth_pe_psum_s3 fth_pe_psum_s2 fth_pe_psum_s1 fth_pe_psum_s0 \
@@ -246,10 +247,37 @@ LAYOUT_RUNS := fth_ras fth_csr fth_dma fth_pbch fth_path \
   fth_srch_accept fth_srch_slot fth_srch_rank fth_srch_disp fth_srch_rec fth_srch_sum \
   fth_enc_crc fth_enc_ins fth_enc_xform \
   fth_rm_prep fth_rm_cw_store fth_rm_walk fth_rm_select fth_rm_pack fth_rm_fbuf \
-  fth_rm_drain fth_rm_queue
+  fth_rm_drain fth_rm_queue fth_top_cnt
+
+# PARTS WITHOUT A RUN
+# Logic of the block that no run of LAYOUT_RUNS stands for at its shipped
+# size. Plain make pnr fails on each of these by name, and a part leaves the
+# list only when a run that holds it with its worst path passes.
+#   fth_llr_own          skid register, sub-bank write and address selects
+#                        and ECC counters of fth_llr at four engines
+#                        (fth_llr_e1 holds them for one engine)
+#   fth_llr_load_w8      the four load ports at the window of eight words,
+#                        with their chain of read choices
+#   fth_frz_own          requests, arbitration, slot key table and reference
+#                        counts of fth_frz
+#   fth_srch_own         the logic of fth_srch around its submodules
+#   fth_enc_own          the two RAMs and the logic of fth_enc around its
+#                        submodules
+#   fth_rm_own           the header queue and the logic of fth_rm around its
+#                        submodules
+#   fth_pe_own           frame selects, path request pick and result
+#                        multiplexers of fth_pe
+#   fth_pe_psum_select   the beat output select of fth_pe_psum
+#   fth_pe_llr_mem_l8    the stage 0 to 6 LLR flops at list size 8
+#   fth_pe_core_l8       the logic of fth_pe_core at list size 8
+#   fth_crc_l8           the logic of fth_crc at list size 8 with CRC24
+#   fth_top_own          the logic of fth_top around its units
+LAYOUT_UNCOVERED := fth_llr_own fth_llr_load_w8 fth_frz_own fth_srch_own fth_enc_own \
+  fth_rm_own fth_pe_own fth_pe_psum_select fth_pe_llr_mem_l8 fth_pe_core_l8 fth_crc_l8 \
+  fth_top_own
+
 fth_llr_e1_LAYOUT_GB := 13
 fth_dma_LAYOUT_GB := 13
-fth_llr_load_window4_LAYOUT_GB := 13
 fth_pe_psum_s8_LAYOUT_GB := 13
 fth_pe_core_proof_LAYOUT_GB := 12
 fth_path_LAYOUT_GB := 10

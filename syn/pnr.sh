@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Layout of the runs of syn/config.mk: each run goes from synthesis to the
 # routed design, is read back at both corners and checked by
-# syn/check_layout.py. With no run named, every run of LAYOUT_RUNS is taken.
+# syn/check_layout.py. With no run named, every run of LAYOUT_RUNS is taken,
+# and the parts of LAYOUT_UNCOVERED, which no passing run stands for, fail
+# the target by name.
 # Several runs go side by side while their expected peak memory
 # (<run>_LAYOUT_GB) fits the memory budget; the target fails if any run
 # fails, stops at its time limit or cannot be started.
@@ -21,9 +23,17 @@ config_value() {
     -f <(printf 'print-value:\n\t@echo $(%s)\n' "$2") DESIGN="$1" print-value
 }
 
+uncovered=()
 if [ ${#units[@]} -eq 0 ]; then
-  read -r -a units <<< "$(config_value fth_ras LAYOUT_RUNS)"
+  runs=$(config_value fth_ras LAYOUT_RUNS) || { echo "pnr: cannot read LAYOUT_RUNS of syn/config.mk"; exit 1; }
+  parts=$(config_value fth_ras LAYOUT_UNCOVERED) || { echo "pnr: cannot read LAYOUT_UNCOVERED of syn/config.mk"; exit 1; }
+  read -r -a units <<< "$runs"
   [ ${#units[@]} -gt 0 ] || { echo "pnr: LAYOUT_RUNS of syn/config.mk is empty"; exit 1; }
+  read -r -a uncovered <<< "$parts"
+  for part in "${uncovered[@]}"; do
+    printf '%s\n' "${units[@]}" | grep -qx "$part" && { echo "pnr: $part is both a run and a part without a run"; exit 1; }
+  done
+  [ ${#uncovered[@]} -eq 0 ] || echo "pnr: no passing run stands for ${#uncovered[@]} parts, so the target will fail: ${uncovered[*]}"
 fi
 repeated=$(printf '%s\n' "${units[@]}" | sort | uniq -d | tr '\n' ' ')
 [ -z "$repeated" ] || { echo "pnr: runs named twice: $repeated"; exit 1; }
@@ -188,4 +198,9 @@ while [ ${#queue[@]} -gt 0 ] || [ ${#running_unit[@]} -gt 0 ]; do
 done
 
 echo "pnr: ${#passed[@]} of $(( ${#passed[@]} + ${#failed[@]} )) runs passed"
-[ ${#failed[@]} -eq 0 ] || { echo "pnr: FAILED: ${failed[*]}"; exit 1; }
+for part in "${uncovered[@]}"; do
+  echo "pnr: $part: FAILED, no passing layout run stands for this part (LAYOUT_UNCOVERED in syn/config.mk)"
+done
+[ ${#failed[@]} -eq 0 ] && [ ${#uncovered[@]} -eq 0 ] && exit 0
+echo "pnr: FAILED: ${failed[*]}${failed[*]:+ }${uncovered[*]}"
+exit 1

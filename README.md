@@ -130,7 +130,8 @@ of the list have not finished (Fathom-SCL design notes, "Results" under
 
 The gate-level tests run the netlist of `fth_top_e1` (fth_top with one
 engine). The latest netlist (`make synth DESIGN=fth_top_e1 SYNTH_TIMING=0`)
-is of the current RTL and has been run in both Icarus benches. The other
+is of the RTL before the split of fth_pe_leaf into path and frame modules
+and has been run in both Icarus benches. The other
 results are from the netlist of the RTL before the two X changes of
 fth_crc_buf and fth_pe_prog.
 
@@ -151,14 +152,16 @@ the release notes (Fathom-SCL release 1.0, "Known issues").
 
 - `make netlist-test` fails, and we list it as a miss. On the netlist
   before the two X changes the X came from the CRC buffer, which the RTL now
-  resets and gates. On the netlist of the current RTL it appears earlier,
+  resets and gates. On the netlist of the RTL before the split of
+  fth_pe_leaf into path and frame modules it appears earlier,
   on LLR TREADY (cycle 2,128), and has not been traced. Effect not known.
 - The codeword stores of fth_enc and fth_rm have one parity bit per row or
   beat, so a flop upset after the check can send wrong coded bits with no
   error reported. A data fault under an upset, with no design fault known.
 - fth_top with four engines met 384 MHz before placement with only
   +0.095 ns, and 1,988 endpoints had less than 0.3 ns, 1,948 of them inside
-  the engines (`make synth DESIGN="fth_pe fth_top"`, on the current RTL). A
+  the engines (`make synth DESIGN="fth_pe fth_top"`, on the RTL before the
+  split of fth_pe_leaf into path and frame modules). A
   timing margin, neither fault nor hang.
 - Layout is unfinished: plain `make pnr` does not pass. fth_dma and
   fth_enc_xform ran out of memory beside other runs, several runs have not
